@@ -1,0 +1,712 @@
+Haifa-SB interface specification
+================================
+
+Haifa-SB holds the store queue (SQ), the coalescing store buffer (SB) and the
+L1 data cache of one RISC-V hart with Ztso. It is placed between the core
+pipeline and the hart's private L2. Committed stores that meet on a cache line
+are merged into one SB entry, and the merge ties every SB entry between them
+into an atomic write group. A group's lines are locked in the L1 in ascending
+rank, written, and unlocked in one cycle, so another hart observes all of a
+group's stores or none of them. The scheme follows the slides "Non-Speculative
+Store Coalescing in Total Store Order" (sections "Forming atomic write groups",
+"Lexicographical order" and "System-wide sub-address lex order").
+
+This document specifies what is seen at the ports and registers of ``hsb_top``.
+It is the reference for the testbench, the reference model and the firmware.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+     - meaning
+   * - ``SQ_ENTRIES``
+     - 64
+     - 32
+     - store-queue entries
+   * - ``SB_ENTRIES``
+     - 32
+     - 16
+     - store-buffer entries, one 64-byte line each
+   * - ``LOAD_PORTS``
+     - 2
+     - 1
+     - load ports
+   * - ``COMMIT_WIDTH``
+     - 2
+     - 1
+     - allocations, execution writes, commits and SQ-to-SB transfers a cycle
+   * - ``L1_SETS``
+     - 128
+     - 64
+     - L1 sets (64 KB and 32 KB with 8 ways)
+   * - ``L1_WAYS``
+     - 8
+     - 8
+     - L1 ways
+   * - ``MSHRS``
+     - 16
+     - 8
+     - miss status holding registers, the last one reserved
+   * - ``GROUP_LINES``
+     - 16
+     - 8
+     - largest number of lines in one atomic write group
+   * - ``WB_BUFFERS``
+     - 8
+     - 8
+     - write-back buffers
+   * - ``LOAD_ID_BITS``
+     - 8
+     - 8
+     - width of the core's load tag
+   * - ``SNOOP_ID_BITS``
+     - 8
+     - 8
+     - width of the home node's snoop tag
+   * - ``TXN_ID_BITS``
+     - 6
+     - 6
+     - width of a transaction id on the L2 channels
+
+The physical address is 48 bits and a line is 64 bytes, so a line address is
+42 bits. The largest rank modulus is ``L1_SETS * L1_WAYS`` (1024 and 512).
+Below, ``W`` stands for ``COMMIT_WIDTH``, ``P`` for ``LOAD_PORTS`` and
+``Q`` for ``$clog2(SQ_ENTRIES)+1``, the width of an SQ index with its wrap
+bit. A vector port carries lane ``i`` in bits ``[i*n +: n]``.
+
+Every access is naturally aligned and 1, 2, 4 or 8 bytes long, to cacheable
+coherent memory. Sizes are encoded as log2 of the byte count. Store and load
+data are right-aligned: the value occupies bits ``[8*bytes-1:0]``, the
+upper load data bits are zero, and no sign extension is done.
+
+Clock and reset
+---------------
+
+The block has one clock ``clk`` and one synchronous, active-high reset
+``rst``. Reset clears every control structure in one cycle, including the
+tag valid, state, lock and pin bits, the SQ, the SB, the MSHRs, the write-back
+buffers and the parking buffer. While ``rst`` is high every ready output
+(``s_alloc_ready``, ``s_load_ready``, ``m_rsp_ready``, ``m_rdat_ready``,
+``m_snp_ready``) is low and every valid output is low. Every port accepts a
+transfer in the first cycle after ``rst`` falls.
+
+A reset loses the block's dirty lines and its stores that were committed but
+not yet written. Because of that the L2 side must, when it sees the block
+reset, close the block's outstanding transactions itself: it answers every
+snoop that it sent to the block and that has no response as if the block had
+answered ``SnpResp`` with final state I, it ends the block's requests and
+write-backs without sending anything more for them, and after the reset it
+delivers no response or data beat that belongs to a pre-reset transaction.
+Each lost byte is then unknown until a later store writes it. The block
+leaves reset in narrow mode (see `Registers`_).
+
+Core-side ports
+---------------
+
+Store-queue allocation
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_alloc_valid``
+     - W
+     - in
+     - lane ``i`` allocates an entry; lane 1 only with lane 0
+   * - ``s_alloc_kind``
+     - 2W
+     - in
+     - 0 store, 1 fence, 2 AMO
+   * - ``s_alloc_amo_op``
+     - 4W
+     - in
+     - AMO operation (table below), ignored for other kinds
+   * - ``s_alloc_ready``
+     - 1
+     - out
+     - at least W entries are free
+   * - ``s_alloc_index``
+     - Q
+     - out
+     - index of the entry that lane 0 would take; lane 1 takes the next one
+
+The core may raise ``s_alloc_valid`` only while ``s_alloc_ready`` is high.
+``s_alloc_index`` advances by the number of entries allocated. An index
+carries a wrap bit as its most significant bit, so two indices compare in age
+even after the entries between them are reused.
+
+.. list-table:: AMO operations
+   :header-rows: 1
+
+   * - code
+     - operation
+   * - 0
+     - swap
+   * - 1
+     - add
+   * - 2
+     - and
+   * - 3
+     - or
+   * - 4
+     - xor
+   * - 5
+     - min (signed)
+   * - 6
+     - max (signed)
+   * - 7
+     - minu
+   * - 8
+     - maxu
+
+Execution writes
+~~~~~~~~~~~~~~~~
+
+Address and data arrive separately and in any order, up to W of each a
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``s_sta_valid``, ``s_sta_index``
+     - W, QW
+     - store or AMO address for the entry at the index
+   * - ``s_sta_addr``, ``s_sta_size``
+     - 48W, 2W
+     - byte address and log2 size (AMOs: 2 or 3)
+   * - ``s_std_valid``, ``s_std_index``
+     - W, QW
+     - store data or AMO operand for the entry at the index
+   * - ``s_std_data``
+     - 64W
+     - right-aligned data
+
+A fence needs no execution write. Each allocated store or AMO gets exactly
+one address write and one data write before it is committed.
+
+Commit and flush
+~~~~~~~~~~~~~~~~
+
+``s_commit_valid`` (W bits, lane 1 only with lane 0) commits the oldest
+uncommitted entries, one per lane. A store is committed when it retires. A
+fence is committed when it retires. An AMO is committed when it is the oldest
+unretired instruction and may perform; the core retires it only after
+``s_amo_resp_valid``. The core commits at most one AMO before its response.
+
+``s_flush_valid`` with ``s_flush_index`` frees the named entry and every
+younger entry. All of them must be uncommitted. Commits in the same cycle
+apply to older entries and are applied first.
+
+Fence and AMO completion
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``s_fence_done`` pulses once per committed fence, in commit order, when every
+store committed before that fence is globally visible. ``s_amo_resp_valid``
+pulses once per committed AMO, with the old memory value, right-aligned, in
+``s_amo_resp_data``. A 32-bit AMO works on the aligned word and computes in
+32 bits; its response is the old 32-bit value, zero-extended.
+
+Load ports
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``s_load_valid``, ``s_load_ready``
+     - P, P
+     - handshake, one load a port a cycle
+   * - ``s_load_id``
+     - P x ``LOAD_ID_BITS``
+     - the core's tag, returned with the response
+   * - ``s_load_addr``, ``s_load_size``
+     - 48P, 2P
+     - byte address and log2 size
+   * - ``s_load_sq_bound``
+     - QP
+     - SQ index of the oldest store-queue entry younger than the load
+   * - ``s_load_resp_valid``, ``s_load_resp_id``
+     - P, P x ``LOAD_ID_BITS``
+     - response of a load accepted on this port
+   * - ``s_load_resp_reason``
+     - 3P
+     - 0 data valid, otherwise a replay reason
+   * - ``s_load_resp_data``
+     - 64P
+     - right-aligned load data
+   * - ``s_mret_valid``, ``s_mret_id``, ``s_mret_reason``, ``s_mret_data``
+     - 1, ``LOAD_ID_BITS``, 3, 64
+     - response of a load that waited on a miss
+
+Every accepted load gets exactly one response, either on its port's response
+lanes or on the miss-return lanes. A response with reason 0 carries the value;
+any other reason asks the core to issue the load again later. Responses have
+no backpressure. The core must not reuse a load tag before its response, and
+a flush does not cancel loads inside the block (the core ignores the responses
+of loads that it has flushed).
+
+.. list-table:: Load replay reasons
+   :header-rows: 1
+
+   * - code
+     - name
+     - cause
+   * - 1
+     - partial
+     - stores older than the load cover some but not all of its bytes
+   * - 2
+     - data pending
+     - the youngest older store that covers a byte has no data yet
+   * - 3
+     - address unknown
+     - an older SQ store or AMO has no address yet
+   * - 4
+     - AMO pending
+     - an AMO older than the load has not written memory yet
+   * - 5
+     - bank
+     - the load lost its data bank to a higher-priority access
+   * - 6
+     - no MSHR
+     - the load missed and no MSHR could take it
+   * - 7
+     - retry
+     - the line was invalidated while the load was in flight, or the miss
+       transaction ended without data
+
+Load value rule
+~~~~~~~~~~~~~~~
+
+For every byte of a load, the youngest store older than the load that writes
+the byte supplies it. The search covers the SQ entries older than the load
+(those between the SQ head and ``s_load_sq_bound``), then the SB entries,
+youngest first. If every byte is covered, the load completes from the stores.
+If no byte is covered, the load reads the L1 or misses. A load replays with
+reason 1 on partial cover, and the block then seals the SB entries that it
+touched so that the replay eventually reads whole data. A committed store is
+visible to this search in the SQ, the SB or the L1 in every cycle.
+
+A load also replays with reason 3 while any store or AMO older than it in the
+SQ has no address, and with reason 4 while any AMO older than it has not
+written memory. The block therefore never returns a value that an older store
+of the same hart could still change.
+
+Load-queue notices
+~~~~~~~~~~~~~~~~~~
+
+``s_notice_valid`` with ``s_notice_line`` (42 bits) reports, one a cycle and
+without backpressure, the line address of every invalidation of an L1 line
+by a snoop, every eviction, and every fill that returned load data without
+allocating. The load queue uses the notices to squash loads that completed
+early under load-load speculation.
+
+The block guarantees that a load that read the line before a notice either
+has its response delivered before that notice or is replayed with reason 7.
+A miss fill that returns data without allocating delivers all of its load
+responses before its notice.
+
+Ordering at the core side
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - load and older store to one byte
+     - the store's value (value rule above), or a replay
+   * - load and younger store to one byte
+     - never the younger store's value
+   * - two stores to one line in one cycle
+     - applied in lane order; the second may merge into the entry the first
+       created
+   * - flush and commit in one cycle
+     - the commits apply to older entries first, then the flush
+   * - load and an AMO older than it
+     - replay with reason 4 until the AMO has written
+   * - loads on the two ports to one line
+     - independent; both may be served in one cycle, or either may replay
+
+Atomic write groups
+~~~~~~~~~~~~~~~~~~~
+
+Stores become globally visible in commit order, or in atomic groups whose
+stores become visible together. Other harts can therefore observe only a
+TSO-legal order: no hart sees a younger store of this hart without every older
+one. In group mode, a committed store whose line is already held by an unsealed
+SB entry merges into it, and every SB entry between the two joins one group.
+A group never holds two lines of the same rank (line address modulo the rank
+modulus M of its epoch) and never more than ``GROUP_LINES`` lines. Sealing and
+batching decide group boundaries and are not visible at the ports except
+through the event counters.
+
+L2-side channels
+----------------
+
+Every channel is a valid/ready handshake: a transfer happens in a cycle where
+both are high, and a raised valid with its payload stays until the transfer.
+
+Request channel (block to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_req_valid``, ``m_req_ready``, ``m_req_opcode`` (3), ``m_req_id``
+(``TXN_ID_BITS``), ``m_req_line`` (42).
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - message
+     - answered by
+   * - 0
+     - ReadShared (load miss)
+     - data grant in S or E
+   * - 1
+     - ReadUnique (ordered, from a lock phase or an AMO)
+     - data grant in E
+   * - 2
+     - Upgrade (ordered, line held in S)
+     - dataless grant, or a data grant in E if the S copy was lost
+   * - 3
+     - ReadUniquePrefetch
+     - data grant in E, or Nack
+   * - 4
+     - WriteBack
+     - write-back go-ahead, then the block sends the data
+
+A transaction id names one MSHR (ids 0 to ``MSHRS-1``) or one write-back
+buffer (ids ``MSHRS`` to ``MSHRS+WB_BUFFERS-1``), and is not reused before the
+transaction ends. The block has at most one transaction outstanding per line,
+a write-back included.
+
+Dataless responses (L2 to block)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_rsp_valid``, ``m_rsp_ready``, ``m_rsp_opcode`` (2), ``m_rsp_id``.
+Opcode 0 is the dataless grant of an Upgrade (the line becomes E), 1 is the
+Nack of a ReadUniquePrefetch, and 2 is the go-ahead of a WriteBack.
+
+Inbound data (L2 to block)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_rdat_valid``, ``m_rdat_ready``, ``m_rdat_id``, ``m_rdat_state`` (0 S,
+1 E), ``m_rdat_last``, ``m_rdat_data`` (256). A data grant is two beats,
+bytes 0 to 31 first, the second with ``m_rdat_last`` high. Both beats carry
+the same id and state. Grants are always clean.
+
+Snoops (L2 to block)
+~~~~~~~~~~~~~~~~~~~~
+
+``m_snp_valid``, ``m_snp_ready``, ``m_snp_opcode`` (2), ``m_snp_id``
+(``SNOOP_ID_BITS``), ``m_snp_line``. Opcode 0 is SnpShared (keep at most S),
+1 is SnpUnique (invalidate) and 2 is SnpUniquePrefetch (invalidate unless
+locked).
+
+The block accepts snoops by one fixed rule in every cycle, whatever else it
+is doing: at most three snoops in any four consecutive cycles, and none while
+its outbound data queue holds more beats than its threshold. Apart from that
+rule ``m_snp_ready`` is high.
+
+Snoop responses and completion acknowledgements (block to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_srsp_valid``, ``m_srsp_ready``, ``m_srsp_opcode`` (2), ``m_srsp_id``
+(``SNOOP_ID_BITS``), ``m_srsp_state`` (0 I, 1 S).
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - message
+     - id
+   * - 0
+     - SnpResp: final state, no data
+     - snoop id
+   * - 1
+     - SnpRespData: final state, dirty data follows on the outbound data
+       channel
+     - snoop id
+   * - 2
+     - SnpNack: the line is locked (SnpUniquePrefetch only)
+     - snoop id
+   * - 3
+     - CompAck: a granted line has been installed, or its data delivered
+       without allocating
+     - transaction id, zero-extended
+
+Outbound data (block to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_wdat_valid``, ``m_wdat_ready``, ``m_wdat_kind`` (0 snoop data, 1
+write-back data), ``m_wdat_id`` (snoop id or transaction id),
+``m_wdat_cancel``, ``m_wdat_last``, ``m_wdat_data`` (256). Every transfer is
+two beats, bytes 0 to 31 first. Write-back data is sent only after the
+go-ahead. ``m_wdat_cancel`` is high on both beats of a write-back whose data
+was already given to a snoop; the L2 side then discards them.
+
+Snoop outcomes
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - line at the block
+     - SnpShared
+     - SnpUnique
+     - SnpUniquePrefetch
+   * - not present
+     - SnpResp I
+     - SnpResp I
+     - SnpResp I
+   * - S
+     - SnpResp S
+     - SnpResp I
+     - SnpResp I
+   * - E
+     - SnpResp S
+     - SnpResp I
+     - SnpResp I
+   * - M
+     - SnpRespData S
+     - SnpRespData I
+     - SnpRespData I
+   * - waiting in a write-back buffer
+     - SnpRespData I
+     - SnpRespData I
+     - SnpRespData I
+   * - locked (E or M)
+     - parked, answered as above after the unlock
+     - parked, answered as above after the unlock
+     - SnpNack at once, line kept
+
+A snoop to an unlocked line gets its response within 12 cycles of its
+acceptance while ``m_srsp_ready`` and ``m_wdat_ready`` are high, however many
+snoops are parked. A parked snoop never delays a snoop to another line. A
+SnpRespData is followed by its two data beats; the order between the response
+and the beats is free.
+
+What the L2 side must guarantee
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* It serializes each line: it sends the block at most one snoop per line at a
+  time, and after a grant to the block it sends no snoop for that line before
+  the block's CompAck.
+* It answers a ReadUniquePrefetch with a data grant in E or a Nack. It Nacks
+  the prefetch when an owner answers its SnpUniquePrefetch with SnpNack.
+* It answers an Upgrade whose requester lost its S copy with a data grant in E.
+* It may keep a ReadUnique or Upgrade waiting while the line is locked at
+  another hart (the snoop it sent is parked there).
+* A WriteBack is a transaction on its line: the go-ahead is sent when the
+  line's earlier transactions have ended. A snoop to the line that arrives
+  before the go-ahead is answered from the write-back buffer, and the data
+  that follows the go-ahead is then marked cancelled.
+* A CompAck follows every grant (data or dataless), and never a Nack or a
+  go-ahead.
+
+Races on one line
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - snoop and lock operation
+     - ordered by the maintenance pipeline: either the snoop is answered
+       first and the lock op then finds the line's new state (and fails if
+       the line is no longer E or M), or the lock is taken first and the
+       snoop is parked (or Nacked if it is a SnpUniquePrefetch)
+   * - snoop and write-back
+     - a snoop before the go-ahead is answered from the buffer with data and
+       final state I, and the write-back data is cancelled
+   * - fill and snoop
+     - cannot meet: the L2 side sends no snoop before the CompAck
+   * - Upgrade and a snoop that takes the S copy
+     - the snoop is answered normally; the Upgrade is then answered with data
+       and installs into the way that it pinned
+   * - load miss and write-back of the same line
+     - the ReadShared is sent after the write-back has ended
+   * - prefetch Nacked and loads waiting on its MSHR
+     - each waiting load replays with reason 7
+
+Registers
+---------
+
+The registers are 32 bits wide on an AMBA APB4 slave (``s_apb_psel``,
+``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr`` (12), ``s_apb_pwdata``,
+``s_apb_pstrb``, ``s_apb_pprot``, ``s_apb_pready``, ``s_apb_prdata``,
+``s_apb_pslverr``). Every access completes in its first access cycle
+(``s_apb_pready`` high). ``s_apb_pstrb`` and ``s_apb_pprot`` are ignored and
+every write writes the whole register. An access to an unmapped address, a
+write to a read-only register and a write that the table refuses complete with
+``s_apb_pslverr`` high and change nothing. A read of an unmapped address
+returns zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48530100
+     - block identifier and version
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [5:0] log2 SQ entries, [11:6] log2 SB entries, [13:12] load ports,
+       [15:14] commit width, [19:16] log2 sets, [23:20] ways, [27:24] log2
+       MSHRs, [31:28] log2 group lines
+   * - 0x008
+     - MODE
+     - RW
+     - 2
+     - [1:0] coalescing mode: 0 none, 1 youngest entry only, 2 groups; 3 is
+       refused
+   * - 0x00C
+     - DRAIN_TIMER
+     - RW
+     - 64
+     - [15:0] cycles that the oldest unsealed entry may wait before the open
+       region is sealed; 0 is refused
+   * - 0x010
+     - WATERMARK
+     - RW
+     - 3/4 of ``SB_ENTRIES``
+     - SB occupancy that seals the open region; 0 and values above
+       ``SB_ENTRIES`` are refused
+   * - 0x014
+     - WAY_ENABLE
+     - RW
+     - 0xFF
+     - [7:0] enabled L1 ways
+   * - 0x018
+     - RANK_CAP
+     - RW
+     - log2 of sets x ways
+     - [3:0] log2 of the firmware cap on the rank modulus
+   * - 0x01C
+     - CONTROL
+     - WO
+     - 0
+     - [0] COMMIT: write 1 to end narrow mode
+   * - 0x020
+     - STATUS
+     - RO, [3] W1C
+     - 0x4
+     - [0] change busy, [1] change done, [2] narrow mode, [3] sticky L2
+       protocol error, [11:8] log2 of the effective rank modulus M
+   * - 0x024
+     - EPOCH
+     - RO
+     - 0
+     - [1:0] current epoch
+   * - 0x040
+     - CNT_COMMIT
+     - RO
+     - 0
+     - stores committed
+   * - 0x044
+     - CNT_MERGE
+     - RO
+     - 0
+     - stores merged into an existing SB entry
+   * - 0x048
+     - CNT_WRITE
+     - RO
+     - 0
+     - lines written into the data array by group and AMO writes
+   * - 0x04C
+     - CNT_GROUP
+     - RO
+     - 0
+     - groups and AMOs written
+   * - 0x050
+     - CNT_LOCK
+     - RO
+     - 0
+     - locks taken
+   * - 0x054
+     - CNT_PARK
+     - RO
+     - 0
+     - snoops parked
+   * - 0x058
+     - CNT_NACK
+     - RO
+     - 0
+     - snoops answered with SnpNack
+
+The counters are 32 bits and wrap. STATUS is read-only except bit 3, which a
+write of 1 clears; a write to STATUS is not refused.
+
+The effective rank modulus M is ``L1_SETS`` times the largest power of two not
+above the number of enabled ways, capped by ``2**RANK_CAP``. A write to MODE
+seals the open region, and the new mode applies to stores that reach the SB
+after the write.
+
+Narrow mode
+~~~~~~~~~~~
+
+The block leaves reset in narrow mode and stays there until firmware writes
+COMMIT. In narrow mode every group is one SB entry and sealing does not batch,
+so no group holds more than one lock; a store merges only into the youngest SB
+entry, and only when it holds the same line and is unsealed. Narrow mode is
+needed because a block that was reset alone cannot know the modulus that the
+other harts use.
+
+Firmware cap
+~~~~~~~~~~~~
+
+Locks are deadlock-free only while every hart orders them by the same M, and
+only while every shared structure that holds locked lines gives each rank its
+own resources. Firmware therefore sets RANK_CAP on every hart to the log2 of
+the smallest of: ``sets x ways`` of every L1, and the number of sets of the
+home node's snoop filter. The snoop filter's ways are not counted, because
+they are shared by the lines of all harts: with two filter ways and a modulus
+of sets x 2, two harts can each lock one line of a filter set and then each
+need a third entry in that set, whose back-invalidation snoop is parked at the
+other hart.
+
+Way and cap changes
+~~~~~~~~~~~~~~~~~~~
+
+In this release a write to WAY_ENABLE is refused with ``s_apb_pslverr`` and
+changes nothing, and a write to RANK_CAP is accepted only while the block is
+in narrow mode, where it takes effect at once. That is enough to set the cap
+at boot, before the first COMMIT, because a narrow-mode group holds one lock
+and does not depend on M. Reconfiguration while running is listed among the
+known issues. A RANK_CAP value below 4 or above log2 of sets x ways is
+refused. The sequence that it will follow is: the open region is sealed
+and later groups carry the next epoch; if M changes the block enters narrow
+mode; old-epoch groups drain under their own M; the way walk writes back and
+invalidates the disabled way; STATUS reports done; after every hart reports
+done, firmware repartitions the snoop filter and writes COMMIT on every hart.
+
+Errors
+------
+
+Protocol errors from the L2 side (a response or data beat with an id that
+has no transaction waiting for it, an unexpected response opcode for the
+transaction, and a second snoop to a line whose snoop is parked) set STATUS
+bit 3 and are dropped. Violations of the core-side contract are caught only by
+the assertions of the testbench.

@@ -1,0 +1,325 @@
+Haifa-SB microarchitecture
+==========================
+
+This document describes the units inside ``hsb_top`` and the signals between
+them. Port behaviour is specified in the interface specification; here the
+subject is how the units share the work. Signal names are those of
+``rtl/hsb_top.v``. A signal ``a_b_x`` runs from unit ``a`` to unit ``b``.
+Vector lanes are packed as ``[i*n +: n]``. All outputs named ``*_res_*``,
+``*_data`` of a read, and ``*_grant`` follow the timing given in their
+section; everything else is a plain valid/ready handshake or a one-cycle
+pulse.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - holds
+     - job
+   * - ``hsb_sq``
+     - SQ entries
+     - allocation, execution writes, commit, flush, in-order transfer to the
+       SB, the SQ half of the forwarding search
+   * - ``hsb_sb``
+     - SB entries
+     - coalescing by mode, group formation, sealing, the SB half of the
+       forwarding search, the head item for the sequencer
+   * - ``hsb_grp``
+     - the item being drained
+     - rank order, prefetches, lock phase, merge of old data, bulk write and
+       unlock, AMO execution, fence completion
+   * - ``hsb_fwd``
+     - the load pipeline
+     - combines the searches with the L1, replay decisions, miss hand-off
+   * - ``hsb_l1``
+     - tags, states, locks, pins, replacement, data banks
+     - load lookups, the maintenance pipeline, bank arbitration
+   * - ``hsb_mshr``
+     - MSHRs, write-back buffers, outbound data queue
+     - the request, response, inbound and outbound data channels
+   * - ``hsb_snp``
+     - snoop input queue, parking buffer
+     - snoop acceptance, issue and replay, snoop responses, CompAck, notices
+   * - ``hsb_cfg``
+     - registers and counters
+     - APB, mode, narrow mode, rank modulus, events
+   * - ``hsb_ram_sp``
+     - one single-port RAM
+     - wrapper in front of every SRAM; behavioural model for simulation
+
+RAM wrapper
+-----------
+
+``hsb_ram_sp #(DEPTH, WIDTH)`` has ``clk``, ``en``, ``we``, ``addr``,
+``wdata`` and ``rdata``. A read with ``en`` high and ``we`` low in cycle t
+returns the row in ``rdata`` in cycle t+1, and ``rdata`` holds until the next
+read. A write in cycle t is seen by reads from cycle t+1. There is no write
+mask and no reset of the contents. A read and a write never share a cycle.
+The model is a plain array; the synthesis mapping to platform macros is done
+behind this wrapper.
+
+Configuration signals
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``cfg_mode``
+     - coalescing mode, 0 none, 1 youngest, 2 groups
+   * - ``cfg_narrow``
+     - narrow mode: every group one entry, merge only into the youngest
+       entry, no batching
+   * - ``cfg_drain_timer``, ``cfg_watermark``
+     - sealing policy
+   * - ``cfg_way_enable``
+     - enabled ways; replacement never picks a disabled way
+   * - ``cfg_rank_bits``
+     - log2 of the effective rank modulus M; rank = ``line[cfg_rank_bits-1:0]``
+   * - ``cfg_epoch``
+     - epoch given to new SB entries
+   * - ``cfg_seal_req``
+     - one-cycle pulse: seal the open region (MODE write, COMMIT)
+
+Event pulses into ``hsb_cfg``: ``sq_ev_commit`` (a bit per lane, store
+committed), ``sb_ev_merge`` (a bit per lane, store merged),
+``l1_ev_write`` (count of bulk-write lines granted this cycle),
+``l1_ev_lock`` (a lock set), ``grp_ev_group`` (a group or AMO finished),
+``snp_ev_park``, ``snp_ev_nack``, and the errors ``mshr_err`` and
+``snp_err``.
+
+SQ to SB transfer
+-----------------
+
+``sq_sb_valid[i]`` offers the ``i``-th oldest committed entry, in order
+(lane 1 only with lane 0). A store or AMO is offered only with its address and
+data present; a fence needs neither. The payload is the kind, the AMO
+operation, the 48-bit address, the log2 size and the right-aligned data.
+``sb_sq_ready[i]`` accepts lane ``i``; ready on lane 1 implies ready on
+lane 0. A lane moves in a cycle where both are high. The store is visible to
+the SB search from the next cycle, and the SQ stops showing it from the next
+cycle, so it is never invisible.
+
+Forwarding searches
+-------------------
+
+Each load port has one search into the SQ and one into the SB, started in the
+same cycle (load stage S0) with the load's address and size, plus
+``fwd_sq_bound`` for the SQ. The results come in the next cycle (S1),
+computed from the contents seen in S0:
+
+* ``sq_fwd_mask`` / ``sb_fwd_mask``: 8 bits, byte ``b`` of the aligned
+  doubleword that holds the load is written by a matching older store (SQ) or
+  by an SB entry. Only bytes inside the load are reported.
+* ``sq_fwd_data`` / ``sb_fwd_data``: 64 bits, byte ``b`` is the value of the
+  youngest such store (SQ: youngest entry older than the bound; SB: youngest
+  entry) at doubleword byte position ``b``.
+* ``sq_fwd_data_pending``: the youngest matching SQ store of some covered byte
+  has no data.
+* ``sq_fwd_addr_unknown``: some SQ store or AMO older than the bound has no
+  address.
+* ``sq_fwd_amo_older``: some AMO older than the bound is in the SQ.
+* ``sb_fwd_amo_pending``: an AMO sits in the SB; ``grp_amo_busy``: the
+  sequencer holds an AMO that has not written yet.
+
+``hsb_fwd`` combines per byte: the SQ byte wins over the SB byte. A load whose
+bytes are all covered completes from the stores. ``fwd_sb_seal`` pulses when a
+load sees partial cover involving the SB; the SB seals its open region.
+
+SB search contents include every SB entry that holds data: unsealed, sealed,
+locked and being written. An SB entry stops being searched only after
+``grp_sb_done``, which ``hsb_grp`` raises no earlier than the cycle of its
+last bulk-write grant, so a load that misses the entry reads the written
+data from the array.
+
+Load lookups in the L1
+----------------------
+
+* S0: ``fwd_l1_tag_valid`` with ``fwd_l1_tag_line`` reads the port's tag
+  copy. ``l1_fwd_tag_grant`` answers in the same cycle; it is low while a
+  fill writes the tag copies, and a load that is not granted replays with
+  reason 5.
+* S1: ``l1_fwd_hit`` and ``l1_fwd_way`` compare the tags read with the line
+  and use the state bits as they are in S1 (any of S, E, M hits). In S1
+  ``hsb_fwd`` may request the data: ``fwd_l1_data_valid`` with the set, way and
+  half (address bit 5). ``l1_fwd_data_grant`` answers in the same cycle; a
+  load that is not granted replays with reason 5.
+* S2: ``l1_fwd_data`` holds the 256-bit half line.
+
+A line sits in the bank pair chosen by ``set[1:0]``; half 0 is in bank
+``2*set[1:0]`` and half 1 in bank ``2*set[1:0]+1``, at row ``{set[SET_BITS-1:2],
+way}``. Bank priority in a cycle: the maintenance pipeline's access, then the
+bulk writes, then the load ports (port 0 first).
+
+``l1_notice_valid`` with ``l1_notice_line`` is raised in the cycle in which an
+operation invalidates or evicts a line, or decides that a fill will not
+allocate. ``hsb_fwd`` replays with reason 7 every load to that line that is
+anywhere between its S0 and its response in that cycle. This keeps the
+notice rule of the interface specification and covers a fill that reuses the
+way while a load is in flight.
+
+Load misses
+-----------
+
+A load that hits no store and misses the tags asks ``hsb_mshr``:
+``fwd_mshr_valid`` with the line, load id, byte offset in the line and log2
+size. ``mshr_fwd_accept`` answers in the same cycle: 1 if the load was given a
+new MSHR or joined the MSHR of the same line, 0 if it must replay with reason
+6. A load that was accepted gets its response on the ``s_mret_*`` lanes,
+either the data (reason 0) or reason 7 if the transaction ended without data.
+Two ports that miss on one new line in one cycle share one MSHR.
+
+Ordinary MSHRs serve load misses and prefetches. A prefetch is taken only
+while more than a quarter of the ordinary MSHRs stay free for loads. The last
+MSHR (id ``MSHRS-1``) is reserved for the ordered request of the lock phase
+and for the AMO, and has its own write-back buffer (the last one).
+
+SB head item
+------------
+
+The SB presents the oldest item to the sequencer:
+
+* ``sb_grp_valid``, ``sb_grp_kind`` (group, fence, AMO), ``sb_grp_head``
+  (index of its first entry), ``sb_grp_count`` (lines, 1 for an AMO, 0 for a
+  fence), ``sb_grp_epoch``. A group item is shown only once it is sealed.
+* ``sb_grp_next_valid``, ``sb_grp_next_head``, ``sb_grp_next_count``: the
+  following item if it is a sealed group, so prefetches can start early.
+* For an AMO item: ``sb_grp_amo_op``, ``sb_grp_amo_offset`` (byte in the
+  line), ``sb_grp_amo_size``, ``sb_grp_amo_operand``.
+* ``sb_entry_line`` and ``sb_entry_full`` for every entry (full: all 64 byte
+  mask bits set).
+* ``grp_sb_merge_valid`` with an index and 512 bits: the entry takes the given
+  bytes wherever its mask is clear, and becomes full.
+* ``grp_sb_read_index`` (four ports) returns the entry's 512 data bits in
+  ``sb_grp_read_data`` in the same cycle.
+* ``grp_sb_done``: the head item leaves the SB in this cycle (all its entries
+  are freed at once).
+
+Entries hold bytes in line order: byte ``k`` of a line is
+``data[8*k +: 8]``. The same byte order holds on every 512-bit bus.
+
+Maintenance pipeline
+--------------------
+
+Every operation that reads coherence state and writes it later goes through
+one in-order pipeline in ``hsb_l1`` with its own tag copy. One operation
+enters a cycle, chosen by priority: a snoop from ``hsb_snp`` (new or
+replayed), a fill from ``hsb_mshr``, a request from ``hsb_grp``. A requester
+holds its valid and payload until ready.
+
+* M0: the operation is chosen; its set's tags are read.
+* M1: the single decision stage. Tags are compared, and the state, lock and
+  pin flops are read and written in this cycle, so consecutive operations see
+  each other's updates in order. A fill writes its tag into every tag copy in
+  M1. Because a fill takes two issue slots (below), M0 is empty while the fill
+  is in M1, so the pipeline's own tag copy is never read and written in one
+  cycle and the next operation reads the new tag. Notices are raised here.
+* M2: the operation's one data access (a read of both banks of the line's
+  pair, or a write of both).
+* M3: read data leaves on ``l1_rdata`` with a destination and a tag.
+
+A fill may both read a dirty victim and write the new line, so it takes two
+data cycles (M2 read of the victim, M3 write of the new line, in that way's
+row). Every fill therefore takes two issue slots: no operation enters M0 in the
+cycle after a fill, so the fill's second access never collides with the next
+operation's. No operation waits inside the pipeline: a
+requester reserves what its operation needs (a write-back buffer for a fill,
+the reserved MSHR for an ordered request) before it asks.
+
+Results:
+
+* Snoops: ``l1_snp_res_*`` is valid in M2 with the action (respond, respond
+  with data, NACK, park), the final state, whether it was a replay, and the
+  snoop's id, opcode, line and park slot. Data for a response with data comes
+  on ``l1_rdata`` with destination snoop and tag = snoop id, or, if the line
+  was in a write-back buffer, through ``l1_mshr_wb_take_*`` (M1), after which
+  ``hsb_mshr`` sends the buffer's data as snoop data and cancels the
+  write-back.
+* Fills: ``l1_mshr_fill_done_*`` is valid in M2: the MSHR id, whether it
+  allocated, and whether a dirty victim went to the reserved write-back buffer
+  (with its line). The victim data comes on ``l1_rdata`` with destination
+  victim and tag = write-back buffer index. A fill that does not allocate
+  raises a notice. A fill of the reserved MSHR with ``mshr_l1_fill_lock``
+  installs the line in E with its lock set, and is also reported to
+  ``hsb_grp`` as ``HSB_GRES_INSTALLED`` with the slot it carried; its merge
+  data (the fill data, or for a dataless grant the L1 copy read in M2) comes on
+  ``l1_rdata`` with destination merge and tag = slot.
+* Requests from ``hsb_grp``: ``l1_grp_res_*`` is valid in M2 with the code,
+  slot, way and pass bit. A probe reports owned (E or M) or not owned. A lock
+  reports locked (the line was E or M and is now locked), failed in S (the way
+  is now pinned), failed in I, or squashed. With ``grp_l1_need_data`` a
+  successful lock reads the line and sends it on ``l1_rdata`` with destination
+  merge and tag = slot; data from a failed lock is never sent.
+
+Lock squash: when a lock fails, every later lock with the same
+``grp_l1_pass`` value is squashed until a lock with the other value arrives.
+``hsb_grp`` flips the pass bit for the locks that it issues after a failure.
+No lock of a higher rank is set before the lower one is held.
+
+Bulk write and unlock: ``grp_l1_bw_*`` offers up to four full lines with set
+and way; ``l1_grp_bw_grant`` grants each in the same cycle, given the bank
+pairs left free by the maintenance pipeline (two offers to one pair: the lower
+port wins). A granted line is written and its state becomes M. A
+``grp_l1_unlock`` pulse clears every lock bit at once.
+
+Replacement chooses among the enabled ways that are neither locked nor
+pinned (tree pseudo-LRU, updated on fills and hits of the maintenance
+pipeline). Invalid ways are taken first.
+
+Snoop handling
+--------------
+
+``hsb_snp`` accepts snoops by the fixed rule (at most three in any four
+cycles, none while ``mshr_snp_obq_high``), queues them, and sends them into
+the pipeline. A new snoop waits behind at most one replayed snoop. On park it
+stores the snoop in a free slot (``GROUP_LINES`` slots). On
+``grp_l1_unlock`` every parked snoop becomes ready to replay; a replay goes in
+with ``snp_l1_replay`` and its slot, and its slot is freed on its result.
+``snp_park_empty`` is high when no slot is used and no replay is pending;
+``hsb_grp`` starts a lock phase or an AMO only then. ``hsb_snp`` owns
+``m_srsp``: snoop responses first, then CompAcks from ``hsb_mshr``
+(``mshr_snp_ack_*``). It also registers the notices onto ``s_notice_*``.
+
+MSHRs and write-back buffers
+----------------------------
+
+An MSHR holds a line, its request kind, its waiting loads (up to four), the
+data beats received and, for an ordered request, the slot and pinned way.
+When the grant is complete it answers every waiting load on ``s_mret_*``, one
+a cycle, then reserves a write-back buffer (the reserved one for the reserved
+MSHR) and issues the fill into the pipeline. After the fill's result it
+sends CompAck through ``hsb_snp``, releases an unused buffer and frees. A Nack
+ends the MSHR at once with reason 7 to its waiting loads.
+
+A write-back buffer receives a dirty victim, sends WriteBack, waits for the
+go-ahead and sends the two data beats, marked cancelled if a snoop took the
+data in between. A request for a line that sits in a write-back buffer is not
+sent before that write-back ends. The reserved MSHR sends an ordered request
+only while the reserved write-back buffer is free, and keeps that buffer for
+the fill until it has installed, so a lock phase never waits on a write-back
+that waits for another hart's completion.
+
+``hsb_mshr`` owns the outbound data queue: snoop data (from ``l1_rdata`` or a
+write-back buffer) goes before write-back data. ``mshr_snp_obq_high`` is high
+while the queue holds more than its threshold, chosen so that every accepted
+snoop still fits.
+
+Group sequencer
+---------------
+
+``hsb_grp`` takes the head item. For a group it reads the lines' ranks
+(``line[cfg_rank_bits-1:0]``), probes each line, prefetches the lines that are
+not owned, waits for ``snp_park_empty``, then locks in ascending rank,
+issuing locks for owned lines one a cycle. After a failed lock it sends the
+ordered request on the reserved MSHR (Upgrade when the lock failed in S, with
+the pinned way; ReadUnique otherwise), probes again and prefetches the
+remaining unowned lines, and continues after the locked install. Merge data
+goes to the SB entry. When every line is locked and full, it writes up to four
+lines a cycle, then raises ``grp_l1_unlock`` and ``grp_sb_done`` together.
+A fence item completes at once with ``s_fence_done``. An AMO item locks its
+line with data, computes, writes the line, unlocks, and answers on
+``s_amo_resp_*``.
