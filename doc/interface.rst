@@ -516,6 +516,16 @@ What the L2 side must guarantee
   that follows the go-ahead is then marked cancelled.
 * A CompAck follows every grant (data or dataless), and never a Nack or a
   go-ahead.
+* The block evicts clean lines (S or E) without a message, so the L2 side may
+  still record the block as a holder. A snoop for such a line is answered
+  SnpResp I.
+* The block may request a line that it still holds in S or E: an ordered
+  ReadUnique or Upgrade can follow a prefetch or a load fill that completed
+  after the lock attempt failed, and a ReadShared can follow a silent
+  eviction. The block never requests a line that it holds in M. The L2 side
+  answers such a request without snooping the requesting block: a data grant
+  for ReadShared, ReadUnique and ReadUniquePrefetch, and a dataless grant for
+  an Upgrade while the block is still recorded as a holder.
 
 Races on one line
 ~~~~~~~~~~~~~~~~~
