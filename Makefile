@@ -1,0 +1,94 @@
+BUILD ?= build
+JOBS ?= 4
+PYTHON ?= /usr/bin/python3
+
+TOP := hsb_top
+RTL_F := rtl/hsb.f
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+
+G_large :=
+G_small := -GSQ_ENTRIES=32 -GSB_ENTRIES=16 -GLOAD_PORTS=1 -GCOMMIT_WIDTH=1 \
+	-GL1_SETS=64 -GMSHRS=8 -GGROUP_LINES=8
+
+BUILDS := large small
+
+# unit testbench parameters
+G_sb_large :=
+G_sb_small := -GSB_ENTRIES=16 -GCOMMIT_WIDTH=1 -GLOAD_PORTS=1 -GGROUP_LINES=8
+G_grp_large :=
+G_grp_small := -GSB_ENTRIES=16 -GL1_SETS=64 -GGROUP_LINES=8
+
+# build parameters seen by the c++ testbenches
+D_large :=
+D_small := -CFLAGS -DTB_SQ_ENTRIES=32 -CFLAGS -DTB_SB_ENTRIES=16 -CFLAGS -DTB_LOAD_PORTS=1 \
+	-CFLAGS -DTB_COMMIT_WIDTH=1 -CFLAGS -DTB_L1_SETS=64 -CFLAGS -DTB_MSHRS=8 \
+	-CFLAGS -DTB_GROUP_LINES=8
+
+VERILATOR := verilator
+VFLAGS := -Wall -Irtl rtl/lint.vlt
+VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -O2 -Wno-fatal -Irtl \
+	-CFLAGS "-O2 -std=c++17"
+
+.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS)) test-unit test-top
+
+all: lint elab test
+
+# lint
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only $(VFLAGS) -f $(RTL_F) --top-module $(TOP) $(G_$*)
+	$(VERILATOR) --lint-only --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+		-Wno-UNUSEDPARAM -Irtl rtl/lint.vlt -f $(RTL_F) $(CHECKERS) \
+		--top-module $(TOP) $(G_$*)
+	slang -q -f $(RTL_F) --top $(TOP) $(G_$*)
+
+# elaboration
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -f $(RTL_F) --top $(TOP) $(G_$*); \
+		hierarchy -check -top $(TOP); proc; flatten; opt_clean; check -assert; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
+# simulation
+
+UNIT_TESTS := sb grp
+UNIT_BINS := $(foreach u,$(UNIT_TESTS),$(foreach b,$(BUILDS),$(BUILD)/$(u)-$(b)/tb_$(u)))
+TOP_BINS := $(foreach b,$(BUILDS),$(BUILD)/top-$(b)/tb_top)
+
+test: $(UNIT_BINS) $(TOP_BINS)
+	$(PYTHON) dv/run_tests.py $(UNIT_BINS) $(TOP_BINS)
+
+$(BUILD)/sb-%/tb_sb: rtl/*.v rtl/*.vh dv/unit/sb/* dv/checkers/hsb_sb_checker.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_sb $(G_sb_$*) $(D_$*) -Mdir $(BUILD)/sb-$* -o tb_sb \
+		rtl/hsb_sb*.v dv/checkers/hsb_sb_checker.sv $(wildcard dv/unit/sb/*.cpp)
+
+$(BUILD)/grp-%/tb_grp: rtl/*.v rtl/*.vh dv/unit/grp/* dv/checkers/hsb_grp_checker.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_grp $(G_grp_$*) $(D_$*) -Mdir $(BUILD)/grp-$* -o tb_grp \
+		rtl/hsb_grp*.v dv/checkers/hsb_grp_checker.sv $(wildcard dv/unit/grp/*.cpp)
+
+$(BUILD)/top-%/tb_top: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(D_$*) -Mdir $(BUILD)/top-$* -o tb_top \
+		--x-assign unique --x-initial unique \
+		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
+
+# protocol models, outside ci
+
+model:
+	@mkdir -p $(BUILD)/model
+	for m in hsb_protocol hsb_maint; do \
+		rumur --output $(BUILD)/model/$$m.c dv/model/$$m.m && \
+		cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread && \
+		$(BUILD)/model/$$m || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

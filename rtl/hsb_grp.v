@@ -1,0 +1,510 @@
+`include "hsb_defs.vh"
+
+module hsb_grp #(
+    parameter SB_ENTRIES  = 32,
+    parameter L1_SETS     = 128,
+    parameter L1_WAYS     = 8,
+    parameter GROUP_LINES = 16,
+    parameter EPOCH_BITS  = 2,
+    parameter BULK_PORTS  = 4
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [3:0] cfg_rank_bits,
+
+    // sb head item
+    input  wire                                     sb_grp_valid,
+    input  wire [                              1:0] sb_grp_kind,
+    input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_head,
+    input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every group drains under the current modulus, because cfg_rank_bits
+    // changes only in narrow mode, and prefetching ahead into the next group is
+    // not done
+    input  wire [                   EPOCH_BITS-1:0] sb_grp_epoch,
+    input  wire                                     sb_grp_next_valid,
+    input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
+    input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                              3:0] sb_grp_amo_op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // an amo is aligned, so its two low offset bits are zero
+    input  wire [                              5:0] sb_grp_amo_offset,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                              1:0] sb_grp_amo_size,
+    input  wire [                             63:0] sb_grp_amo_operand,
+    input  wire [                SB_ENTRIES*42-1:0] sb_entry_line,
+    input  wire [                   SB_ENTRIES-1:0] sb_entry_full,
+    output wire                                     grp_sb_merge_valid,
+    output wire [           $clog2(SB_ENTRIES)-1:0] grp_sb_merge_index,
+    output wire [                            511:0] grp_sb_merge_data,
+    output wire [BULK_PORTS*$clog2(SB_ENTRIES)-1:0] grp_sb_read_index,
+    input  wire [               BULK_PORTS*512-1:0] sb_grp_read_data,
+    output wire                                     grp_sb_done,
+
+    // maintenance pipeline requests
+    output wire                           grp_l1_valid,
+    output wire [                    1:0] grp_l1_op,
+    output wire [                   41:0] grp_l1_line,
+    output wire [$clog2(GROUP_LINES)-1:0] grp_l1_slot,
+    output wire                           grp_l1_need_data,
+    output wire                           grp_l1_pass,
+    input  wire                           l1_grp_ready,
+    input  wire                           l1_grp_res_valid,
+    input  wire [                    2:0] l1_grp_res_code,
+    input  wire [$clog2(GROUP_LINES)-1:0] l1_grp_res_slot,
+    input  wire [    $clog2(L1_WAYS)-1:0] l1_grp_res_way,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // squash is tracked by result order, so the echoed pass bit is not needed
+    input  wire                           l1_grp_res_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                           l1_rdata_valid,
+    input  wire [                    1:0] l1_rdata_dest,
+    input  wire [                    7:0] l1_rdata_tag,
+    input  wire [                  511:0] l1_rdata,
+
+    // bulk write and unlock
+    output wire [                BULK_PORTS-1:0] grp_l1_bw_valid,
+    output wire [BULK_PORTS*$clog2(L1_SETS)-1:0] grp_l1_bw_set,
+    output wire [BULK_PORTS*$clog2(L1_WAYS)-1:0] grp_l1_bw_way,
+    output wire [            BULK_PORTS*512-1:0] grp_l1_bw_data,
+    input  wire [                BULK_PORTS-1:0] l1_grp_bw_grant,
+    output wire                                  grp_l1_unlock,
+
+    // ownership requests
+    output wire                           grp_mshr_pf_valid,
+    output wire [                   41:0] grp_mshr_pf_line,
+    input  wire                           mshr_grp_pf_ready,
+    output wire                           grp_mshr_ord_valid,
+    output wire [                   41:0] grp_mshr_ord_line,
+    output wire                           grp_mshr_ord_upgrade,
+    output wire [    $clog2(L1_WAYS)-1:0] grp_mshr_ord_way,
+    output wire [$clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
+    input  wire                           mshr_grp_ord_ready,
+
+    input wire snp_park_empty,
+
+    // fence and amo completion
+    output wire        s_fence_done,
+    output wire        s_amo_resp_valid,
+    output wire [63:0] s_amo_resp_data,
+    output wire        grp_amo_busy,
+    output wire        grp_ev_group
+);
+
+  localparam LINE_BITS = 42;
+  localparam SB_IDX_BITS = $clog2(SB_ENTRIES);
+  localparam SET_BITS = $clog2(L1_SETS);
+  localparam WAY_BITS = $clog2(L1_WAYS);
+  localparam SLOT_BITS = $clog2(GROUP_LINES);
+  localparam COUNT_BITS = $clog2(GROUP_LINES + 1);
+  localparam RANK_BITS = $clog2(L1_SETS * L1_WAYS);
+  localparam KEY_BITS = RANK_BITS + 1;
+  localparam NODES = 2 * GROUP_LINES - 1;
+  localparam PORT_BITS = $clog2(BULK_PORTS);
+  localparam ROUND_BITS = COUNT_BITS - PORT_BITS;
+  localparam SUM_BITS = SB_IDX_BITS + SLOT_BITS + 1;
+  localparam TAG_BITS = 8;
+  localparam INFLIGHT_BITS = 3;
+  localparam [GROUP_LINES-1:0] NO_SLOTS = 0;
+  localparam [GROUP_LINES-1:0] ONE_SLOT = 1;
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_RUN = 3'd1;
+  localparam [2:0] STATE_COMPUTE = 3'd2;
+  localparam [2:0] STATE_WRITE = 3'd3;
+  localparam [2:0] STATE_FINISH = 3'd4;
+
+  // sb index of a slot, the carry drops out of the wrap
+  function [SB_IDX_BITS-1:0] entry_of;
+    input [SB_IDX_BITS-1:0] head;
+    input [SLOT_BITS:0] slot;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SUM_BITS-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      sum = {{(SLOT_BITS + 1) {1'b0}}, head} + {{SB_IDX_BITS{1'b0}}, slot};
+      entry_of = sum[SB_IDX_BITS-1:0];
+    end
+  endfunction
+
+  integer                     i;
+
+  // item state
+  reg     [              2:0] state_reg;
+  reg     [              1:0] kind_reg;
+  reg     [  SB_IDX_BITS-1:0] head_reg;
+  reg     [   COUNT_BITS-1:0] count_reg;
+  reg     [    LINE_BITS-1:0] line_reg                                 [0:GROUP_LINES-1];
+  reg     [    RANK_BITS-1:0] rank_reg                                 [0:GROUP_LINES-1];
+  reg     [     WAY_BITS-1:0] way_reg                                  [0:GROUP_LINES-1];
+  reg     [  GROUP_LINES-1:0] full_reg;
+
+  // per-slot progress
+  reg     [  GROUP_LINES-1:0] locked_reg;
+  reg     [  GROUP_LINES-1:0] issued_reg;
+  reg     [  GROUP_LINES-1:0] need_reg;
+  reg     [  GROUP_LINES-1:0] merged_reg;
+  reg     [  GROUP_LINES-1:0] probe_reg;
+  reg     [  GROUP_LINES-1:0] prefetch_reg;
+  reg     [INFLIGHT_BITS-1:0] probe_count_reg;
+
+  // request to the maintenance pipeline
+  reg                         req_valid_reg;
+  reg     [              1:0] req_op_reg;
+  reg     [    SLOT_BITS-1:0] req_slot_reg;
+  reg                         req_need_reg;
+  reg                         req_pass_reg;
+  reg                         pass_reg;
+  reg                         phase_reg;
+  reg                         hold_reg;
+
+  // ordered request
+  reg                         ord_valid_reg;
+  reg                         ord_wait_reg;
+  reg     [    SLOT_BITS-1:0] ord_slot_reg;
+  reg                         ord_upgrade_reg;
+  reg     [     WAY_BITS-1:0] ord_way_reg;
+
+
+  // amo
+  reg     [              3:0] amo_op_reg;
+  reg     [              5:2] amo_offset_reg;
+  reg                         amo_word_reg;
+  reg     [             63:0] amo_operand_reg;
+  reg     [             63:0] amo_old_reg;
+  reg     [             63:0] amo_new_reg;
+
+  wire                        state_idle = state_reg == STATE_IDLE;
+  wire                        state_run = state_reg == STATE_RUN;
+  wire                        state_write = state_reg == STATE_WRITE;
+  wire                        state_finish = state_reg == STATE_FINISH;
+  wire                        kind_amo = kind_reg == `HSB_ITEM_AMO;
+  wire                        kind_fence = kind_reg == `HSB_ITEM_FENCE;
+
+  // group membership
+  wire    [  GROUP_LINES-1:0] member;
+  wire    [  GROUP_LINES-1:0] take_member;
+
+  genvar s;
+  generate
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_member
+      localparam [COUNT_BITS-1:0] SLOT_COUNT = s;
+      assign member[s] = count_reg > SLOT_COUNT;
+      assign take_member[s] = sb_grp_count > SLOT_COUNT;
+    end
+  endgenerate
+
+  // item take
+  wire                   take = state_idle && sb_grp_valid;
+  wire                   take_lines = take && sb_grp_kind != `HSB_ITEM_FENCE;
+  wire [  RANK_BITS-1:0] rank_mask = ~({RANK_BITS{1'b1}} << cfg_rank_bits);
+  wire [  LINE_BITS-1:0] take_line                                           [0:GROUP_LINES-1];
+  wire [GROUP_LINES-1:0] take_full;
+
+  generate
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_take
+      localparam [SLOT_BITS:0] SLOT_INDEX = s;
+      wire [SB_IDX_BITS-1:0] entry = entry_of(sb_grp_head, SLOT_INDEX);
+      assign take_line[s] = sb_entry_line[entry*LINE_BITS+:LINE_BITS];
+      assign take_full[s] = sb_entry_full[entry];
+    end
+  endgenerate
+
+  // results
+  wire result_probe = l1_grp_res_valid &&
+      (l1_grp_res_code == `HSB_GRES_OWNED || l1_grp_res_code == `HSB_GRES_NOT_OWNED);
+  wire result_not_owned = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_NOT_OWNED;
+  wire result_locked = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_LOCKED;
+  wire result_fail = state_run && l1_grp_res_valid &&
+      (l1_grp_res_code == `HSB_GRES_FAIL_S || l1_grp_res_code == `HSB_GRES_FAIL_I);
+  wire result_lock_done = l1_grp_res_valid &&
+      (l1_grp_res_code == `HSB_GRES_LOCKED || l1_grp_res_code == `HSB_GRES_FAIL_S ||
+       l1_grp_res_code == `HSB_GRES_FAIL_I || l1_grp_res_code == `HSB_GRES_SQUASHED);
+  wire result_install = ord_wait_reg && l1_grp_res_valid &&
+      l1_grp_res_code == `HSB_GRES_INSTALLED && l1_grp_res_slot == ord_slot_reg;
+  wire [GROUP_LINES-1:0] result_slot = ONE_SLOT << l1_grp_res_slot;
+  wire [GROUP_LINES-1:0] result_held = (result_locked || result_install) ? result_slot : NO_SLOTS;
+
+  // merge data from the operation that set the lock
+  wire [SLOT_BITS-1:0] merge_slot = l1_rdata_tag[SLOT_BITS-1:0];
+  wire merge_tag_ok = l1_rdata_tag[TAG_BITS-1:SLOT_BITS] == 0;
+  wire merge_owner = locked_reg[merge_slot] || (ord_wait_reg && ord_slot_reg == merge_slot);
+  wire merge = state_run && !rst && l1_rdata_valid && l1_rdata_dest == `HSB_RDST_MERGE &&
+      merge_tag_ok && member[merge_slot] && need_reg[merge_slot] && !merged_reg[merge_slot] &&
+      merge_owner;
+
+  assign grp_sb_merge_valid = merge;
+  assign grp_sb_merge_index = entry_of(head_reg, {1'b0, merge_slot});
+  assign grp_sb_merge_data  = l1_rdata;
+
+  // lowest probe and prefetch slots
+  reg [SLOT_BITS-1:0] probe_slot;
+  reg [SLOT_BITS-1:0] prefetch_slot;
+
+  always @* begin
+    probe_slot = 0;
+    prefetch_slot = 0;
+    for (i = GROUP_LINES - 1; i >= 0; i = i - 1) begin
+      if (probe_reg[i]) probe_slot = i[SLOT_BITS-1:0];
+      if (prefetch_reg[i]) prefetch_slot = i[SLOT_BITS-1:0];
+    end
+  end
+
+  // smallest unlocked rank
+  wire req_lock_pending = req_valid_reg && req_op_reg == `HSB_GOP_LOCK;
+  wire [GROUP_LINES-1:0] req_slot_mask = ONE_SLOT << req_slot_reg;
+  wire [GROUP_LINES-1:0] candidate = member & ~locked_reg & ~issued_reg &
+      ~(req_lock_pending ? req_slot_mask : NO_SLOTS);
+  wire [KEY_BITS-1:0] node_key[0:NODES-1];
+  wire [SLOT_BITS-1:0] node_slot[0:NODES-1];
+
+  generate
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_leaf
+      localparam [SLOT_BITS-1:0] SLOT_INDEX = s;
+      assign node_key[GROUP_LINES-1+s]  = {~candidate[s], rank_reg[s]};
+      assign node_slot[GROUP_LINES-1+s] = SLOT_INDEX;
+    end
+    for (s = 0; s < GROUP_LINES - 1; s = s + 1) begin : g_node
+      wire left = node_key[2*s+1] <= node_key[2*s+2];
+      assign node_key[s]  = left ? node_key[2*s+1] : node_key[2*s+2];
+      assign node_slot[s] = left ? node_slot[2*s+1] : node_slot[2*s+2];
+    end
+  endgenerate
+
+  wire pick_valid = !node_key[0][KEY_BITS-1];
+  wire [SLOT_BITS-1:0] pick_slot = node_slot[0];
+
+  // request selection, probes before locks
+  wire req_free = !req_valid_reg || l1_grp_ready;
+  wire req_accept = grp_l1_valid && l1_grp_ready;
+  wire probe_accept = req_accept && req_op_reg == `HSB_GOP_PROBE;
+  wire probe_any = |probe_reg;
+  wire load_probe = state_run && req_free && probe_any;
+  wire load_lock = state_run && req_free && !probe_any && pick_valid && !hold_reg &&
+      !result_fail && (phase_reg || snp_park_empty);
+  wire load_need = kind_amo || !full_reg[pick_slot];
+  wire [GROUP_LINES-1:0] load_lock_mask = load_lock ? ONE_SLOT << pick_slot : NO_SLOTS;
+  wire [GROUP_LINES-1:0] accept_lock_mask = (req_accept && req_op_reg == `HSB_GOP_LOCK) ?
+      req_slot_mask : NO_SLOTS;
+  wire [GROUP_LINES-1:0] prefetch_accept_mask = (grp_mshr_pf_valid && mshr_grp_pf_ready) ?
+      ONE_SLOT << prefetch_slot : NO_SLOTS;
+  wire [GROUP_LINES-1:0] ord_slot_mask = ord_wait_reg ? ONE_SLOT << ord_slot_reg : NO_SLOTS;
+  wire [GROUP_LINES-1:0] prefetch_set = result_not_owned ? result_slot & member : NO_SLOTS;
+
+  // no prefetch once the line's lock is under way
+  wire [GROUP_LINES-1:0] prefetch_stop = locked_reg | issued_reg | ord_slot_mask |
+      (req_lock_pending ? req_slot_mask : NO_SLOTS) | load_lock_mask |
+      (result_fail ? result_slot : NO_SLOTS);
+
+  assign grp_l1_valid = req_valid_reg && !rst;
+  assign grp_l1_op = req_op_reg;
+  assign grp_l1_line = line_reg[req_slot_reg];
+  assign grp_l1_slot = req_slot_reg;
+  assign grp_l1_need_data = req_need_reg;
+  assign grp_l1_pass = req_pass_reg;
+
+  assign grp_mshr_pf_valid = state_run && |prefetch_reg && !rst;
+  assign grp_mshr_pf_line = line_reg[prefetch_slot];
+
+  assign grp_mshr_ord_valid = ord_valid_reg && !rst;
+  assign grp_mshr_ord_line = line_reg[ord_slot_reg];
+  assign grp_mshr_ord_upgrade = ord_upgrade_reg;
+  assign grp_mshr_ord_way = ord_way_reg;
+  assign grp_mshr_ord_slot = ord_slot_reg;
+
+  // every line locked and full
+  wire lines_ready = &(locked_reg | ~member) && &(merged_reg | ~need_reg | ~member) &&
+      !req_valid_reg && probe_count_reg == 0 && issued_reg == 0 && !hold_reg && !ord_wait_reg;
+
+  // bulk write, port p takes slots p, p+BULK_PORTS, ...
+  wire [BULK_PORTS-1:0] port_more;
+
+  genvar p;
+  generate
+    for (p = 0; p < BULK_PORTS; p = p + 1) begin : g_port
+      localparam [PORT_BITS-1:0] PORT_INDEX = p;
+      reg [ROUND_BITS-1:0] round_reg;
+      wire [COUNT_BITS-1:0] slot = {round_reg, PORT_INDEX};
+      wire offer = state_write && slot < count_reg && !rst;
+      wire [ROUND_BITS-1:0] round_next = round_reg + {{(ROUND_BITS - 1) {1'b0}}, 1'b1};
+      wire [COUNT_BITS-1:0] slot_next = {round_next, PORT_INDEX};
+      wire [511:0] read_data = sb_grp_read_data[p*512+:512];
+      reg [511:0] write_data;
+
+      // amo result replaces its doubleword
+      always @* begin
+        write_data = read_data;
+        if (kind_amo) write_data[{amo_offset_reg[5:3], 6'd0}+:64] = amo_new_reg;
+      end
+
+      assign port_more[p] = offer && !(l1_grp_bw_grant[p] && slot_next >= count_reg);
+      assign grp_l1_bw_valid[p] = offer;
+      assign grp_l1_bw_set[p*SET_BITS+:SET_BITS] = line_reg[slot[SLOT_BITS-1:0]][SET_BITS-1:0];
+      assign grp_l1_bw_way[p*WAY_BITS+:WAY_BITS] = way_reg[slot[SLOT_BITS-1:0]];
+      assign grp_l1_bw_data[p*512+:512] = write_data;
+      assign grp_sb_read_index[p*SB_IDX_BITS+:SB_IDX_BITS] = entry_of(head_reg, slot);
+
+      always @(posedge clk) begin
+        if (rst || !state_write) round_reg <= 0;
+        else if (offer && l1_grp_bw_grant[p]) round_reg <= round_next;
+      end
+    end
+  endgenerate
+
+  // amo alu
+  wire [63:0] amo_new;
+  wire [63:0] amo_old_value;
+
+  hsb_grp_amo u_amo (
+      .op       (amo_op_reg),
+      .word     (amo_word_reg),
+      .high_word(amo_offset_reg[2]),
+      .old_dword(amo_old_reg),
+      .operand  (amo_operand_reg),
+      .new_dword(amo_new),
+      .old_value(amo_old_value)
+  );
+
+  // completion
+  assign grp_sb_done = state_finish && !rst;
+  assign grp_l1_unlock = grp_sb_done && !kind_fence;
+  assign grp_ev_group = grp_sb_done && !kind_fence;
+  assign s_fence_done = grp_sb_done && kind_fence;
+  assign s_amo_resp_valid = grp_sb_done && kind_amo;
+  assign s_amo_resp_data = amo_old_value;
+  assign grp_amo_busy = kind_amo && !state_idle && !state_finish;
+
+  // state
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= STATE_IDLE;
+      kind_reg  <= `HSB_ITEM_GROUP;
+      head_reg  <= 0;
+      count_reg <= 0;
+    end else begin
+      case (state_reg)
+        STATE_IDLE:
+        if (sb_grp_valid) begin
+          state_reg <= sb_grp_kind == `HSB_ITEM_FENCE ? STATE_FINISH : STATE_RUN;
+          kind_reg  <= sb_grp_kind;
+          head_reg  <= sb_grp_head;
+          count_reg <= sb_grp_kind == `HSB_ITEM_FENCE ? 0 : sb_grp_count;
+        end
+        STATE_RUN: if (lines_ready) state_reg <= kind_amo ? STATE_COMPUTE : STATE_WRITE;
+        STATE_COMPUTE: state_reg <= STATE_WRITE;
+        STATE_WRITE: if (port_more == 0) state_reg <= STATE_FINISH;
+        default: state_reg <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // lines, ranks and amo operands of the item
+  always @(posedge clk) begin
+    if (take_lines) begin
+      for (i = 0; i < GROUP_LINES; i = i + 1) begin
+        line_reg[i] <= take_line[i];
+        rank_reg[i] <= take_line[i][RANK_BITS-1:0] & rank_mask;
+      end
+      full_reg        <= take_full;
+      amo_op_reg      <= sb_grp_amo_op;
+      amo_offset_reg  <= sb_grp_amo_offset[5:2];
+      amo_word_reg    <= sb_grp_amo_size == 2'd2;
+      amo_operand_reg <= sb_grp_amo_operand;
+    end
+    for (i = 0; i < GROUP_LINES; i = i + 1) begin
+      if (result_held[i]) way_reg[i] <= l1_grp_res_way;
+    end
+    if (merge && kind_amo) amo_old_reg <= l1_rdata[{amo_offset_reg[5:3], 6'd0}+:64];
+    if (state_reg == STATE_COMPUTE) amo_new_reg <= amo_new;
+  end
+
+  // per-slot progress
+  always @(posedge clk) begin
+    if (rst || take || state_finish) begin
+      locked_reg   <= 0;
+      issued_reg   <= 0;
+      need_reg     <= 0;
+      merged_reg   <= 0;
+      probe_reg    <= (!rst && take && sb_grp_kind == `HSB_ITEM_GROUP) ? take_member : NO_SLOTS;
+      prefetch_reg <= 0;
+    end else begin
+      locked_reg <= locked_reg | result_held;
+      issued_reg <= (issued_reg | accept_lock_mask) & ~(result_lock_done ? result_slot : NO_SLOTS);
+      if (result_fail) need_reg <= need_reg | result_slot;
+      else if (load_lock)
+        need_reg <= load_need ? need_reg | load_lock_mask : need_reg & ~load_lock_mask;
+      if (merge) merged_reg <= merged_reg | (ONE_SLOT << merge_slot);
+      if (result_fail) probe_reg <= kind_amo ? 0 : member & ~locked_reg & ~result_slot;
+      else if (load_probe) probe_reg <= probe_reg & ~(ONE_SLOT << probe_slot);
+      if (!state_run) prefetch_reg <= 0;
+      else prefetch_reg <= (prefetch_reg | prefetch_set) & ~prefetch_accept_mask & ~prefetch_stop;
+    end
+  end
+
+  // pipeline request
+  always @(posedge clk) begin
+    if (rst) begin
+      req_valid_reg   <= 1'b0;
+      req_op_reg      <= `HSB_GOP_PROBE;
+      req_slot_reg    <= 0;
+      req_need_reg    <= 1'b0;
+      req_pass_reg    <= 1'b0;
+      pass_reg        <= 1'b0;
+      phase_reg       <= 1'b0;
+      hold_reg        <= 1'b0;
+      probe_count_reg <= 0;
+    end else begin
+      if (load_probe) begin
+        req_valid_reg <= 1'b1;
+        req_op_reg    <= `HSB_GOP_PROBE;
+        req_slot_reg  <= probe_slot;
+        req_need_reg  <= 1'b0;
+        req_pass_reg  <= pass_reg;
+      end else if (load_lock) begin
+        req_valid_reg <= 1'b1;
+        req_op_reg    <= `HSB_GOP_LOCK;
+        req_slot_reg  <= pick_slot;
+        req_need_reg  <= load_need;
+        req_pass_reg  <= pass_reg;
+      end else if (req_accept) begin
+        req_valid_reg <= 1'b0;
+      end
+
+      // failed lock flips the pass for every later lock
+      if (result_fail) pass_reg <= ~pass_reg;
+
+      if (take) phase_reg <= 1'b0;
+      else if (load_lock) phase_reg <= 1'b1;
+
+      if (result_fail) hold_reg <= 1'b1;
+      else if (!ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending)
+        hold_reg <= 1'b0;
+
+      probe_count_reg <= probe_count_reg + {{(INFLIGHT_BITS - 1) {1'b0}}, probe_accept} -
+          {{(INFLIGHT_BITS - 1) {1'b0}}, result_probe};
+    end
+  end
+
+  // ordered request on the reserved mshr
+  always @(posedge clk) begin
+    if (rst) begin
+      ord_valid_reg   <= 1'b0;
+      ord_wait_reg    <= 1'b0;
+      ord_slot_reg    <= 0;
+      ord_upgrade_reg <= 1'b0;
+      ord_way_reg     <= 0;
+    end else if (result_fail) begin
+      ord_valid_reg   <= 1'b1;
+      ord_wait_reg    <= 1'b1;
+      ord_slot_reg    <= l1_grp_res_slot;
+      ord_upgrade_reg <= l1_grp_res_code == `HSB_GRES_FAIL_S;
+      ord_way_reg     <= l1_grp_res_way;
+    end else begin
+      if (mshr_grp_ord_ready) ord_valid_reg <= 1'b0;
+      if (result_install) ord_wait_reg <= 1'b0;
+    end
+  end
+
+endmodule
