@@ -29,8 +29,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -O2 -Wno-fatal -Irtl \
 	-CFLAGS "-O2 -std=c++17"
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) \
-	$(addprefix elab-,$(BUILDS)) test-unit test-top
+.PHONY: all lint elab test model clean
 
 all: lint elab test
 

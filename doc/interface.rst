@@ -418,8 +418,11 @@ locked).
 
 The block accepts snoops by one fixed rule in every cycle, whatever else it
 is doing: at most three snoops in any four consecutive cycles, and none while
-its outbound data queue holds more beats than its threshold. Apart from that
-rule ``m_snp_ready`` is high.
+its outbound data queue holds more beats than its threshold. It also holds
+``m_snp_ready`` low while its snoop input queue is full and while eight
+snoops, accepted or replayed, are waiting for their responses to leave on
+``m_srsp``, which happens only under long backpressure on ``m_srsp`` or
+``m_wdat``. Otherwise ``m_snp_ready`` is high.
 
 Snoop responses and completion acknowledgements (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -622,7 +625,7 @@ returns zero.
    * - 0x020
      - STATUS
      - RO, [3] W1C
-     - 0x4
+     - 0xA04 large, 0x904 small
      - [0] change busy, [1] change done, [2] narrow mode, [3] sticky L2
        protocol error, [11:8] log2 of the effective rank modulus M
    * - 0x024
@@ -666,7 +669,10 @@ returns zero.
      - 0
      - snoops answered with SnpNack
 
-The counters are 32 bits and wrap. STATUS is read-only except bit 3, which a
+Bits outside the listed fields are ignored on write and read as zero;
+WATERMARK holds the whole register value. While ``rst`` is high
+``s_apb_pready`` is low, so an access started then completes in the first
+cycle after reset. The counters are 32 bits and wrap. STATUS is read-only except bit 3, which a
 write of 1 clears; a write to STATUS is not refused.
 
 The effective rank modulus M is ``L1_SETS`` times the largest power of two not

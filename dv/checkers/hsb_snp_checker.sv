@@ -1,0 +1,216 @@
+`include "hsb_defs.vh"
+
+module hsb_snp_checker #(
+    parameter GROUP_LINES   = 16,
+    parameter SNOOP_ID_BITS = 8
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                     m_snp_valid,
+    input logic                     m_snp_ready,
+    input logic [SNOOP_ID_BITS-1:0] m_snp_id,
+    input logic                     mshr_snp_obq_high,
+
+    input logic                     m_srsp_valid,
+    input logic                     m_srsp_ready,
+    input logic [              1:0] m_srsp_opcode,
+    input logic [SNOOP_ID_BITS-1:0] m_srsp_id,
+    input logic                     m_srsp_state,
+
+    input logic                           snp_l1_valid,
+    input logic                           snp_l1_replay,
+    input logic [                    1:0] snp_l1_opcode,
+    input logic [                   41:0] snp_l1_line,
+    input logic [      SNOOP_ID_BITS-1:0] snp_l1_id,
+    input logic [$clog2(GROUP_LINES)-1:0] snp_l1_slot,
+    input logic                           l1_snp_ready,
+
+    input logic                     l1_snp_res_valid,
+    input logic [              1:0] l1_snp_res_action,
+    input logic                     l1_snp_res_replay,
+    input logic [SNOOP_ID_BITS-1:0] l1_snp_res_id,
+
+    input logic                   mshr_snp_ack_valid,
+    input logic                   snp_mshr_ack_ready,
+    input logic                   s_notice_valid,
+    input logic                   snp_park_empty,
+    input logic                   snp_err,
+    input logic [GROUP_LINES-1:0] slot_busy,
+    input logic [GROUP_LINES-1:0] slot_match,
+    input logic                   free_any,
+    input logic                   result_error,
+    input logic                   rsp_push,
+    input logic                   rsp_pop,
+    input logic [            3:0] rsp_count_reg,
+    input logic [            3:0] outstanding_reg
+);
+
+  localparam int SNOOP_IDS = 1 << SNOOP_ID_BITS;
+  localparam logic [4:0] RESPONSE_LIMIT = 5'd12;
+  localparam logic [3:0] SNOOP_LIMIT = 4'd8;
+  localparam logic [3:0] RSP_DEPTH = 4'd8;
+
+  logic accept;
+  logic response_fire;
+  logic park_new;
+
+  assign accept = m_snp_valid && m_snp_ready;
+  assign response_fire = m_srsp_valid && m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
+  assign park_new = l1_snp_res_valid && !l1_snp_res_replay && l1_snp_res_action == `HSB_SACT_PARK;
+
+  // acceptance rule
+  assert property (@(posedge clk) disable iff (rst) accept ##1 accept ##1 accept |=> !accept)
+  else $error("hsb_snp: four snoops accepted in four cycles");
+
+  assert property (@(posedge clk) disable iff (rst) mshr_snp_obq_high |-> !m_snp_ready)
+  else $error("hsb_snp: snoop ready while the outbound queue is high");
+
+  assert property (@(posedge clk)
+      rst |-> !m_snp_ready && !m_srsp_valid && !snp_l1_valid && !s_notice_valid &&
+      !snp_mshr_ack_ready)
+  else $error("hsb_snp: handshake active in reset");
+
+  // parking buffer and response fifo bounds
+  assert property (@(posedge clk) disable iff (rst) park_new && !(|slot_match) |-> free_any)
+  else $error("hsb_snp: parking buffer overflow");
+
+  assert property (@(posedge clk) disable iff (rst) snp_err |-> $past(
+      l1_snp_res_valid && !l1_snp_res_replay
+  ))
+  else $error("hsb_snp: error without a snoop result");
+
+  assert property (@(posedge clk) disable iff (rst) rsp_push && !rsp_pop |-> rsp_count_reg < RSP_DEPTH)
+  else $error("hsb_snp: response fifo overflow");
+
+  assert property (@(posedge clk) disable iff (rst) outstanding_reg <= SNOOP_LIMIT)
+  else $error("hsb_snp: more than eight snoops outstanding");
+
+  assert property (@(posedge clk) disable iff (rst) snp_park_empty |-> !(|slot_busy))
+  else $error("hsb_snp: park empty with a slot in use");
+
+  // pipeline issue handshake
+  assert property (@(posedge clk) disable iff (rst)
+      snp_l1_valid && !l1_snp_ready |=> snp_l1_valid && $stable(
+      snp_l1_replay
+  ) && $stable(
+      snp_l1_opcode
+  ) && $stable(
+      snp_l1_line
+  ) && $stable(
+      snp_l1_id
+  ) && $stable(
+      snp_l1_slot
+  ))
+  else $error("hsb_snp: snoop issue changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (rst) snp_l1_valid && snp_l1_replay && !$past(
+      snp_l1_valid && !l1_snp_ready
+  ) |-> !mshr_snp_obq_high)
+  else $error("hsb_snp: replay issued while the outbound queue is high");
+
+  // response channel
+  assert property (@(posedge clk) disable iff (rst)
+      m_srsp_valid && !m_srsp_ready |=> m_srsp_valid && $stable(
+      m_srsp_opcode
+  ) && $stable(
+      m_srsp_id
+  ) && $stable(
+      m_srsp_state
+  ))
+  else $error("hsb_snp: snoop response changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (rst)
+      mshr_snp_ack_valid && snp_mshr_ack_ready |-> m_srsp_valid && m_srsp_ready &&
+      m_srsp_opcode == `HSB_SRSP_COMP_ACK)
+  else $error("hsb_snp: compack taken but not sent");
+
+  // response latency per snoop id
+  logic       pending    [SNOOP_IDS];
+  logic       excused    [SNOOP_IDS];
+  logic [4:0] age        [SNOOP_IDS];
+  logic       snoop_late;
+
+  always_comb begin
+    snoop_late = 1'b0;
+    for (int id = 0; id < SNOOP_IDS; id++) begin
+      if (pending[id] && !excused[id] && m_srsp_ready && age[id] >= RESPONSE_LIMIT &&
+          !(response_fire && m_srsp_id == SNOOP_ID_BITS'(id)))
+        snoop_late = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int id = 0; id < SNOOP_IDS; id++) begin
+        pending[id] <= 1'b0;
+        excused[id] <= 1'b0;
+        age[id]     <= 5'd0;
+      end
+    end else begin
+      for (int id = 0; id < SNOOP_IDS; id++) begin
+        if (pending[id]) begin
+          if (age[id] != 5'd31) age[id] <= age[id] + 5'd1;
+          if (!m_srsp_ready) excused[id] <= 1'b1;
+        end
+      end
+      if (response_fire) pending[m_srsp_id] <= 1'b0;
+      if (park_new || result_error) pending[l1_snp_res_id] <= 1'b0;
+      if (accept) begin
+        pending[m_snp_id] <= 1'b1;
+        excused[m_snp_id] <= 1'b0;
+        age[m_snp_id]     <= 5'd1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !snoop_late)
+  else $error("hsb_snp: snoop not answered within %0d cycles", RESPONSE_LIMIT);
+
+  cover property (@(posedge clk) disable iff (rst) accept ##1 accept ##1 accept);
+  cover property (@(posedge clk) disable iff (rst) park_new);
+  cover property (@(posedge clk) disable iff (rst) snp_l1_valid && snp_l1_replay && l1_snp_ready);
+  cover property (@(posedge clk) disable iff (rst) m_srsp_valid && !m_srsp_ready);
+
+endmodule
+
+bind hsb_snp hsb_snp_checker #(
+    .GROUP_LINES  (GROUP_LINES),
+    .SNOOP_ID_BITS(SNOOP_ID_BITS)
+) u_snp_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .m_snp_valid       (m_snp_valid),
+    .m_snp_ready       (m_snp_ready),
+    .m_snp_id          (m_snp_id),
+    .mshr_snp_obq_high (mshr_snp_obq_high),
+    .m_srsp_valid      (m_srsp_valid),
+    .m_srsp_ready      (m_srsp_ready),
+    .m_srsp_opcode     (m_srsp_opcode),
+    .m_srsp_id         (m_srsp_id),
+    .m_srsp_state      (m_srsp_state),
+    .snp_l1_valid      (snp_l1_valid),
+    .snp_l1_replay     (snp_l1_replay),
+    .snp_l1_opcode     (snp_l1_opcode),
+    .snp_l1_line       (snp_l1_line),
+    .snp_l1_id         (snp_l1_id),
+    .snp_l1_slot       (snp_l1_slot),
+    .l1_snp_ready      (l1_snp_ready),
+    .l1_snp_res_valid  (l1_snp_res_valid),
+    .l1_snp_res_action (l1_snp_res_action),
+    .l1_snp_res_replay (l1_snp_res_replay),
+    .l1_snp_res_id     (l1_snp_res_id),
+    .mshr_snp_ack_valid(mshr_snp_ack_valid),
+    .snp_mshr_ack_ready(snp_mshr_ack_ready),
+    .s_notice_valid    (s_notice_valid),
+    .snp_park_empty    (snp_park_empty),
+    .snp_err           (snp_err),
+    .slot_busy         (slot_busy),
+    .slot_match        (slot_match),
+    .free_any          (free_any),
+    .result_error      (result_error),
+    .rsp_push          (rsp_push),
+    .rsp_pop           (rsp_pop),
+    .rsp_count_reg     (rsp_count_reg),
+    .outstanding_reg   (outstanding_reg)
+);

@@ -1,0 +1,361 @@
+`include "hsb_defs.vh"
+
+module hsb_snp #(
+    parameter GROUP_LINES   = 16,
+    parameter SNOOP_ID_BITS = 8,
+    parameter TXN_ID_BITS   = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // l2 snoops
+    input  wire                     m_snp_valid,
+    output wire                     m_snp_ready,
+    input  wire [              1:0] m_snp_opcode,
+    input  wire [SNOOP_ID_BITS-1:0] m_snp_id,
+    input  wire [             41:0] m_snp_line,
+
+    // l2 snoop responses and completion acknowledgements
+    output wire                     m_srsp_valid,
+    input  wire                     m_srsp_ready,
+    output wire [              1:0] m_srsp_opcode,
+    output wire [SNOOP_ID_BITS-1:0] m_srsp_id,
+    output wire                     m_srsp_state,
+
+    // snoops into the maintenance pipeline
+    output wire                           snp_l1_valid,
+    output wire                           snp_l1_replay,
+    output wire [                    1:0] snp_l1_opcode,
+    output wire [                   41:0] snp_l1_line,
+    output wire [      SNOOP_ID_BITS-1:0] snp_l1_id,
+    output wire [$clog2(GROUP_LINES)-1:0] snp_l1_slot,
+    input  wire                           l1_snp_ready,
+
+    // snoop results from m2
+    input wire                           l1_snp_res_valid,
+    input wire [                    1:0] l1_snp_res_action,
+    input wire                           l1_snp_res_state,
+    input wire                           l1_snp_res_replay,
+    input wire [      SNOOP_ID_BITS-1:0] l1_snp_res_id,
+    input wire [                    1:0] l1_snp_res_opcode,
+    input wire [                   41:0] l1_snp_res_line,
+    input wire [$clog2(GROUP_LINES)-1:0] l1_snp_res_slot,
+
+    // parking control
+    input  wire grp_l1_unlock,
+    output wire snp_park_empty,
+
+    // completion acknowledgements and outbound queue level
+    input  wire                   mshr_snp_ack_valid,
+    input  wire [TXN_ID_BITS-1:0] mshr_snp_ack_id,
+    output wire                   snp_mshr_ack_ready,
+    input  wire                   mshr_snp_obq_high,
+
+    // notices
+    input  wire        l1_notice_valid,
+    input  wire [41:0] l1_notice_line,
+    output wire        s_notice_valid,
+    output wire [41:0] s_notice_line,
+
+    // events and errors
+    output wire snp_ev_park,
+    output wire snp_ev_nack,
+    output wire snp_err
+);
+
+  localparam LINE_BITS = 42;
+  localparam SLOT_BITS = $clog2(GROUP_LINES);
+  localparam QUEUE_DEPTH = 4;
+  localparam QUEUE_PTR_BITS = 2;
+  localparam SNOOP_LIMIT = 8;
+  localparam LIMIT_BITS = 4;
+  localparam RSP_DEPTH = SNOOP_LIMIT;
+  localparam RSP_PTR_BITS = 3;
+
+  localparam SLOT_FREE = 2'd0;
+  localparam SLOT_PARKED = 2'd1;
+  localparam SLOT_READY = 2'd2;
+  localparam SLOT_FLIGHT = 2'd3;
+
+  integer                    slot;
+  integer                    index;
+
+  // acceptance
+  reg     [             2:0] accept_history_reg;
+  reg     [QUEUE_PTR_BITS:0] queue_count_reg;
+  reg     [  LIMIT_BITS-1:0] outstanding_reg;
+  wire                       accept;
+
+  assign m_snp_ready = !rst && !(&accept_history_reg) && !mshr_snp_obq_high &&
+      queue_count_reg != QUEUE_DEPTH && outstanding_reg < SNOOP_LIMIT;
+  assign accept = m_snp_valid && m_snp_ready;
+
+  always @(posedge clk) begin
+    if (rst) accept_history_reg <= 3'b000;
+    else accept_history_reg <= {accept_history_reg[1:0], accept};
+  end
+
+  // input queue
+  reg  [               1:0] queue_opcode_reg[0:QUEUE_DEPTH-1];
+  reg  [ SNOOP_ID_BITS-1:0] queue_id_reg    [0:QUEUE_DEPTH-1];
+  reg  [     LINE_BITS-1:0] queue_line_reg  [0:QUEUE_DEPTH-1];
+  reg  [QUEUE_PTR_BITS-1:0] queue_head_reg;
+  reg  [QUEUE_PTR_BITS-1:0] queue_tail_reg;
+  wire                      queue_pop;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      queue_opcode_reg[queue_tail_reg] <= m_snp_opcode;
+      queue_id_reg[queue_tail_reg]     <= m_snp_id;
+      queue_line_reg[queue_tail_reg]   <= m_snp_line;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      queue_head_reg  <= {QUEUE_PTR_BITS{1'b0}};
+      queue_tail_reg  <= {QUEUE_PTR_BITS{1'b0}};
+      queue_count_reg <= {(QUEUE_PTR_BITS + 1) {1'b0}};
+    end else begin
+      if (accept) queue_tail_reg <= queue_tail_reg + 1'b1;
+      if (queue_pop) queue_head_reg <= queue_head_reg + 1'b1;
+      queue_count_reg <= queue_count_reg + {{QUEUE_PTR_BITS{1'b0}}, accept} -
+          {{QUEUE_PTR_BITS{1'b0}}, queue_pop};
+    end
+  end
+
+  // parking slots
+  reg [              1:0] slot_state_reg  [0:GROUP_LINES-1];
+  reg [              1:0] slot_opcode_reg [0:GROUP_LINES-1];
+  reg [SNOOP_ID_BITS-1:0] slot_id_reg     [0:GROUP_LINES-1];
+  reg [    LINE_BITS-1:0] slot_line_reg   [0:GROUP_LINES-1];
+  reg                     unlock_last_reg;
+
+  reg [  GROUP_LINES-1:0] slot_busy;
+  reg [  GROUP_LINES-1:0] slot_match;
+  reg                     replay_any;
+  reg [    SLOT_BITS-1:0] replay_slot;
+  reg                     free_any;
+  reg [    SLOT_BITS-1:0] free_slot;
+
+  always @(*) begin
+    replay_any  = 1'b0;
+    replay_slot = {SLOT_BITS{1'b0}};
+    free_any    = 1'b0;
+    free_slot   = {SLOT_BITS{1'b0}};
+    for (slot = GROUP_LINES - 1; slot >= 0; slot = slot - 1) begin
+      slot_busy[slot]  = slot_state_reg[slot] != SLOT_FREE;
+      slot_match[slot] = slot_busy[slot] && slot_line_reg[slot] == l1_snp_res_line;
+      if (slot_state_reg[slot] == SLOT_READY) begin
+        replay_any  = 1'b1;
+        replay_slot = slot[SLOT_BITS-1:0];
+      end
+      if (!slot_busy[slot]) begin
+        free_any  = 1'b1;
+        free_slot = slot[SLOT_BITS-1:0];
+      end
+    end
+  end
+
+  // issue into the maintenance pipeline
+  reg                  issue_hold_reg;
+  reg                  issue_hold_replay_reg;
+  reg  [SLOT_BITS-1:0] issue_hold_slot_reg;
+  reg                  last_replay_reg;
+  wire                 queue_any;
+  wire                 replay_allowed;
+  wire                 issue_replay;
+  wire [SLOT_BITS-1:0] issue_slot;
+  wire                 issue_fire;
+  wire                 replay_fire;
+  wire                 replay_start;
+
+  assign queue_any = queue_count_reg != 0;
+  assign replay_allowed = replay_any && !mshr_snp_obq_high && outstanding_reg < SNOOP_LIMIT - 1;
+
+  // a presented snoop holds until taken, even if the choice inputs change meanwhile
+  assign issue_replay = issue_hold_reg ? issue_hold_replay_reg :
+      replay_allowed && (!queue_any || !last_replay_reg);
+  assign issue_slot = issue_hold_reg ? issue_hold_slot_reg : replay_slot;
+
+  assign snp_l1_valid = !rst && (issue_hold_reg || queue_any || replay_allowed);
+  assign snp_l1_replay = issue_replay;
+  assign snp_l1_opcode = issue_replay ? slot_opcode_reg[issue_slot] : queue_opcode_reg[queue_head_reg];
+  assign snp_l1_line = issue_replay ? slot_line_reg[issue_slot] : queue_line_reg[queue_head_reg];
+  assign snp_l1_id = issue_replay ? slot_id_reg[issue_slot] : queue_id_reg[queue_head_reg];
+  assign snp_l1_slot = issue_replay ? issue_slot : {SLOT_BITS{1'b0}};
+
+  assign issue_fire = snp_l1_valid && l1_snp_ready;
+  assign replay_fire = issue_fire && issue_replay;
+  assign queue_pop = issue_fire && !issue_replay;
+
+  // a replay counts as outstanding from its first cycle on the port, because a held one goes
+  // in whatever the count has become
+  assign replay_start = snp_l1_valid && issue_replay && !issue_hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_hold_reg        <= 1'b0;
+      issue_hold_replay_reg <= 1'b0;
+      issue_hold_slot_reg   <= {SLOT_BITS{1'b0}};
+      last_replay_reg       <= 1'b0;
+    end else begin
+      issue_hold_reg        <= snp_l1_valid && !l1_snp_ready;
+      issue_hold_replay_reg <= issue_replay;
+      issue_hold_slot_reg   <= issue_slot;
+      if (issue_fire) last_replay_reg <= issue_replay;
+    end
+  end
+
+  // results
+  wire result_park;
+  wire result_new;
+  wire result_error;
+  wire park_write;
+  wire park_ready;
+  wire rsp_push;
+
+  assign result_park = l1_snp_res_valid && l1_snp_res_action == `HSB_SACT_PARK;
+  assign result_new = l1_snp_res_valid && !l1_snp_res_replay;
+  assign result_error = result_new && (|slot_match || (result_park && !free_any));
+  assign park_write = result_park && !l1_snp_res_replay && !result_error;
+  assign rsp_push = l1_snp_res_valid && l1_snp_res_action != `HSB_SACT_PARK && !result_error;
+
+  // a snoop whose m1 saw the lock just before the unlock parks after the unlock pulse
+  assign park_ready = grp_l1_unlock || unlock_last_reg;
+
+  always @(posedge clk) begin
+    if (park_write) begin
+      slot_opcode_reg[free_slot] <= l1_snp_res_opcode;
+      slot_id_reg[free_slot]     <= l1_snp_res_id;
+      slot_line_reg[free_slot]   <= l1_snp_res_line;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      unlock_last_reg <= 1'b0;
+      for (index = 0; index < GROUP_LINES; index = index + 1) slot_state_reg[index] <= SLOT_FREE;
+    end else begin
+      unlock_last_reg <= grp_l1_unlock;
+      for (index = 0; index < GROUP_LINES; index = index + 1) begin
+        if (park_write && free_slot == index[SLOT_BITS-1:0])
+          slot_state_reg[index] <= park_ready ? SLOT_READY : SLOT_PARKED;
+        else if (replay_fire && issue_slot == index[SLOT_BITS-1:0])
+          slot_state_reg[index] <= SLOT_FLIGHT;
+        else if (l1_snp_res_valid && l1_snp_res_replay && l1_snp_res_slot == index[SLOT_BITS-1:0])
+          slot_state_reg[index] <= result_park ? (park_ready ? SLOT_READY : SLOT_PARKED) : SLOT_FREE;
+        else if (grp_l1_unlock && slot_state_reg[index] == SLOT_PARKED)
+          slot_state_reg[index] <= SLOT_READY;
+      end
+    end
+  end
+
+  // a park result or an unlock in this cycle can still fill a slot next cycle
+  assign snp_park_empty = !(|slot_busy) && !result_park && !grp_l1_unlock;
+
+  // response fifo
+  reg  [              1:0] rsp_opcode_reg[0:RSP_DEPTH-1];
+  reg  [SNOOP_ID_BITS-1:0] rsp_id_reg    [0:RSP_DEPTH-1];
+  reg                      rsp_state_reg [0:RSP_DEPTH-1];
+  reg  [ RSP_PTR_BITS-1:0] rsp_head_reg;
+  reg  [ RSP_PTR_BITS-1:0] rsp_tail_reg;
+  reg  [   RSP_PTR_BITS:0] rsp_count_reg;
+  reg  [              1:0] rsp_opcode;
+  wire                     rsp_pop;
+
+  always @(*) begin
+    case (l1_snp_res_action)
+      `HSB_SACT_RESP_DATA: rsp_opcode = `HSB_SRSP_RESP_DATA;
+      `HSB_SACT_NACK:      rsp_opcode = `HSB_SRSP_NACK;
+      default:             rsp_opcode = `HSB_SRSP_RESP;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rsp_push) begin
+      rsp_opcode_reg[rsp_tail_reg] <= rsp_opcode;
+      rsp_id_reg[rsp_tail_reg]     <= l1_snp_res_id;
+      rsp_state_reg[rsp_tail_reg]  <= l1_snp_res_state;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_head_reg  <= {RSP_PTR_BITS{1'b0}};
+      rsp_tail_reg  <= {RSP_PTR_BITS{1'b0}};
+      rsp_count_reg <= {(RSP_PTR_BITS + 1) {1'b0}};
+    end else begin
+      if (rsp_push) rsp_tail_reg <= rsp_tail_reg + 1'b1;
+      if (rsp_pop) rsp_head_reg <= rsp_head_reg + 1'b1;
+      rsp_count_reg <= rsp_count_reg + {{RSP_PTR_BITS{1'b0}}, rsp_push} -
+          {{RSP_PTR_BITS{1'b0}}, rsp_pop};
+    end
+  end
+
+  // outstanding snoops, accepted or replayed, until answered or parked
+  always @(posedge clk) begin
+    if (rst) outstanding_reg <= {LIMIT_BITS{1'b0}};
+    else
+      outstanding_reg <= outstanding_reg + {{(LIMIT_BITS - 1) {1'b0}}, accept} +
+          {{(LIMIT_BITS - 1) {1'b0}}, replay_start} - {{(LIMIT_BITS - 1) {1'b0}}, rsp_pop} -
+          {{(LIMIT_BITS - 1) {1'b0}}, result_park || result_error};
+  end
+
+  // response channel
+  reg                      ack_hold_reg;
+  wire                     ack_select;
+  wire [SNOOP_ID_BITS-1:0] ack_id;
+
+  generate
+    if (SNOOP_ID_BITS > TXN_ID_BITS) begin : g_ack_pad
+      assign ack_id = {{(SNOOP_ID_BITS - TXN_ID_BITS) {1'b0}}, mshr_snp_ack_id};
+    end else begin : g_ack_fit
+      assign ack_id = mshr_snp_ack_id[SNOOP_ID_BITS-1:0];
+    end
+  endgenerate
+
+  // a compack that was shown and not taken stays ahead of later responses
+  assign ack_select = (ack_hold_reg && mshr_snp_ack_valid) || rsp_count_reg == 0;
+  assign rsp_pop = !rst && !ack_select && m_srsp_ready;
+  assign snp_mshr_ack_ready = !rst && ack_select && m_srsp_ready;
+
+  assign m_srsp_valid = !rst && (ack_select ? mshr_snp_ack_valid : 1'b1);
+  assign m_srsp_opcode = ack_select ? `HSB_SRSP_COMP_ACK : rsp_opcode_reg[rsp_head_reg];
+  assign m_srsp_id = ack_select ? ack_id : rsp_id_reg[rsp_head_reg];
+  assign m_srsp_state = ack_select ? `HSB_FINAL_I : rsp_state_reg[rsp_head_reg];
+
+  always @(posedge clk) begin
+    if (rst) ack_hold_reg <= 1'b0;
+    else ack_hold_reg <= ack_select && mshr_snp_ack_valid && !m_srsp_ready;
+  end
+
+  // notices and events
+  reg                 notice_valid_reg;
+  reg [LINE_BITS-1:0] notice_line_reg;
+  reg                 ev_park_reg;
+  reg                 ev_nack_reg;
+  reg                 err_reg;
+
+  always @(posedge clk) begin
+    notice_line_reg <= l1_notice_line;
+    if (rst) begin
+      notice_valid_reg <= 1'b0;
+      ev_park_reg      <= 1'b0;
+      ev_nack_reg      <= 1'b0;
+      err_reg          <= 1'b0;
+    end else begin
+      notice_valid_reg <= l1_notice_valid;
+      ev_park_reg      <= park_write;
+      ev_nack_reg      <= rsp_push && l1_snp_res_action == `HSB_SACT_NACK;
+      err_reg          <= result_error;
+    end
+  end
+
+  assign s_notice_valid = !rst && notice_valid_reg;
+  assign s_notice_line = notice_line_reg;
+  assign snp_ev_park = ev_park_reg;
+  assign snp_ev_nack = ev_nack_reg;
+  assign snp_err = err_reg;
+
+endmodule
