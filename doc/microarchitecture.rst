@@ -247,7 +247,11 @@ Results:
   installs the line in E with its lock set, and is also reported to
   ``hsb_grp`` as ``HSB_GRES_INSTALLED`` with the slot it carried; its merge
   data (the fill data, or for a dataless grant the L1 copy read in M2) comes on
-  ``l1_rdata`` with destination merge and tag = slot.
+  ``l1_rdata`` with destination merge and tag = slot. A locked fill that
+  also evicts a dirty line sends the victim data in M3 and the merge data in
+  the cycle after, which the fill's second issue slot keeps free. A locked
+  fill that finds no way reports ``HSB_GRES_FAIL_I``. The pass bit of an
+  install result has no meaning.
 * Requests from ``hsb_grp``: ``l1_grp_res_*`` is valid in M2 with the code,
   slot, way and pass bit. A probe reports owned (E or M) or not owned. A lock
   reports locked (the line was E or M and is now locked), failed in S (the way

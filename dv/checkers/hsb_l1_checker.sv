@@ -1,0 +1,407 @@
+`include "hsb_defs.vh"
+
+module hsb_l1_checker #(
+    parameter LOAD_PORTS    = 2,
+    parameter L1_SETS       = 128,
+    parameter L1_WAYS       = 8,
+    parameter MSHRS         = 16,
+    parameter GROUP_LINES   = 16,
+    parameter WB_BUFFERS    = 8,
+    parameter SNOOP_ID_BITS = 8,
+    parameter BULK_PORTS    = 4,
+    parameter LINE_BITS     = 42,
+    parameter SET_BITS      = $clog2(L1_SETS),
+    parameter WAY_BITS      = $clog2(L1_WAYS),
+    parameter SLOT_BITS     = $clog2(GROUP_LINES),
+    parameter MSHR_ID_BITS  = $clog2(MSHRS),
+    parameter WB_IDX_BITS   = $clog2(WB_BUFFERS),
+    parameter ROW_BITS      = L1_WAYS * (LINE_BITS - SET_BITS)
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic [L1_WAYS-1:0] cfg_way_enable,
+    input logic [        3:0] rank_bits,
+
+    // requests into the maintenance pipeline
+    input logic                     snp_l1_valid,
+    input logic                     snp_l1_replay,
+    input logic [              1:0] snp_l1_opcode,
+    input logic [    LINE_BITS-1:0] snp_l1_line,
+    input logic [SNOOP_ID_BITS-1:0] snp_l1_id,
+    input logic [    SLOT_BITS-1:0] snp_l1_slot,
+    input logic                     l1_snp_ready,
+    input logic                     mshr_l1_fill_valid,
+    input logic [ MSHR_ID_BITS-1:0] mshr_l1_fill_id,
+    input logic [    LINE_BITS-1:0] mshr_l1_fill_line,
+    input logic                     mshr_l1_fill_state,
+    input logic                     mshr_l1_fill_lock,
+    input logic                     mshr_l1_fill_dataless,
+    input logic                     mshr_l1_fill_pinned,
+    input logic [     WAY_BITS-1:0] mshr_l1_fill_way,
+    input logic [    SLOT_BITS-1:0] mshr_l1_fill_slot,
+    input logic [  WB_IDX_BITS-1:0] mshr_l1_fill_wb_index,
+    input logic [            511:0] mshr_l1_fill_data,
+    input logic                     l1_mshr_fill_ready,
+    input logic                     grp_l1_valid,
+    input logic [              1:0] grp_l1_op,
+    input logic [    LINE_BITS-1:0] grp_l1_line,
+    input logic [    SLOT_BITS-1:0] grp_l1_slot,
+    input logic                     grp_l1_need_data,
+    input logic                     grp_l1_pass,
+    input logic                     l1_grp_ready,
+
+    // results
+    input logic                     l1_snp_res_valid,
+    input logic [              1:0] l1_snp_res_action,
+    input logic [SNOOP_ID_BITS-1:0] l1_snp_res_id,
+    input logic                     l1_mshr_fill_done_valid,
+    input logic                     l1_grp_res_valid,
+    input logic                     l1_mshr_wb_take_valid,
+    input logic                     l1_rdata_valid,
+    input logic [              1:0] l1_rdata_dest,
+    input logic [              7:0] l1_rdata_tag,
+
+    // loads and bulk writes
+    input logic [         LOAD_PORTS-1:0] l1_fwd_tag_grant,
+    input logic [         LOAD_PORTS-1:0] l1_fwd_data_grant,
+    input logic [LOAD_PORTS*SET_BITS-1:0] fwd_l1_data_set,
+    input logic [         LOAD_PORTS-1:0] fwd_l1_data_half,
+    input logic [         BULK_PORTS-1:0] l1_grp_bw_grant,
+    input logic [BULK_PORTS*SET_BITS-1:0] grp_l1_bw_set,
+    input logic [BULK_PORTS*WAY_BITS-1:0] grp_l1_bw_way,
+    input logic                           grp_l1_unlock,
+
+    // internal state
+    input logic [2*L1_SETS*L1_WAYS-1:0] state_vec,
+    input logic [  L1_SETS*L1_WAYS-1:0] lock_vec,
+    input logic [  L1_SETS*L1_WAYS-1:0] pin_vec,
+    input logic                         tag_write_valid,
+    input logic [         SET_BITS-1:0] tag_write_set,
+    input logic [         ROW_BITS-1:0] tag_write_row,
+    input logic [         ROW_BITS-1:0] tag_read_row,
+    input logic                         update_valid,
+    input logic                         update_lock,
+    input logic [        LINE_BITS-1:0] update_line,
+    input logic [          L1_WAYS-1:0] repl_candidate,
+    input logic [         WAY_BITS-1:0] repl_way,
+    input logic                         repl_found,
+    input logic                         fill_new_tag,
+    input logic [         WAY_BITS-1:0] fill_way,
+    input logic                         fill_pinned,
+    input logic [         WAY_BITS-1:0] fill_pinned_way,
+    input logic                         fill_dataless,
+    input logic                         m1_fill,
+    input logic                         m1_hit,
+    input logic                         m1_snoop_reads,
+    input logic                         m1_hit_locked,
+    input logic                         m1_hit_dirty,
+    input logic                         maint_valid,
+    input logic                         maint_write,
+    input logic [         SET_BITS-1:0] maint_set,
+    input logic [         WAY_BITS-1:0] maint_way,
+    input logic                         merge_late
+);
+
+  localparam ENTRIES = L1_SETS * L1_WAYS;
+  localparam TAG_BITS = LINE_BITS - SET_BITS;
+  localparam BANKS = 8;
+
+  // owned (E or M) entries
+  logic [ENTRIES-1:0] owned_vec;
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      owned_vec[entry] = state_vec[2*entry+1];
+    end
+  end
+
+  // locked ways of the set being written, spread over their tag fields
+  logic [ROW_BITS-1:0] locked_tag_mask;
+  always_comb begin
+    for (int way = 0; way < L1_WAYS; way++) begin
+      locked_tag_mask[way*TAG_BITS+:TAG_BITS] = {TAG_BITS{lock_vec[tag_write_set*L1_WAYS+way]}};
+    end
+  end
+
+  // bank users of this cycle
+  logic bank_conflict;
+  always_comb begin
+    logic [BANKS-1:0] used;
+    logic [BANKS-1:0] want;
+    used = '0;
+    want = '0;
+    bank_conflict = 1'b0;
+    if (maint_valid) begin
+      used = BANKS'(2'b11) << (2 * maint_set[1:0]);
+    end
+    for (int port = 0; port < BULK_PORTS; port++) begin
+      if (l1_grp_bw_grant[port]) begin
+        want = BANKS'(2'b11) << (2 * grp_l1_bw_set[port*SET_BITS+:2]);
+        bank_conflict = bank_conflict | (|(used & want));
+        used = used | want;
+      end
+    end
+    for (int port = 0; port < LOAD_PORTS; port++) begin
+      if (l1_fwd_data_grant[port]) begin
+        want = BANKS'(1) << {fwd_l1_data_set[port*SET_BITS+:2], fwd_l1_data_half[port]};
+        bank_conflict = bank_conflict | (|(used & want));
+        used = used | want;
+      end
+    end
+  end
+
+  // bulk writes only to locked lines
+  logic bulk_unlocked;
+  always_comb begin
+    bulk_unlocked = 1'b0;
+    for (int port = 0; port < BULK_PORTS; port++) begin
+      if (l1_grp_bw_grant[port] &&
+          !lock_vec[{grp_l1_bw_set[port*SET_BITS+:SET_BITS], grp_l1_bw_way[port*WAY_BITS+:WAY_BITS]}]) begin
+        bulk_unlocked = 1'b1;
+      end
+    end
+  end
+
+  // rank of the last lock since the last unlock
+  wire  [LINE_BITS-1:0] rank_mask = ~({LINE_BITS{1'b1}} << rank_bits);
+  wire  [LINE_BITS-1:0] lock_rank = update_line & rank_mask;
+  wire                  lock_event = update_valid & update_lock;
+  logic [LINE_BITS-1:0] last_rank_reg;
+  logic                 last_valid_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_valid_reg <= 1'b0;
+      last_rank_reg  <= '0;
+    end else if (lock_event) begin
+      last_valid_reg <= 1'b1;
+      last_rank_reg  <= lock_rank;
+    end else if (grp_l1_unlock) begin
+      last_valid_reg <= 1'b0;
+    end
+  end
+
+  wire issue = (snp_l1_valid & l1_snp_ready) | (mshr_l1_fill_valid & l1_mshr_fill_ready) |
+      (grp_l1_valid & l1_grp_ready);
+  wire [WAY_BITS+SET_BITS-1:0] fill_entry = {tag_write_set, fill_way};
+  wire [WAY_BITS+SET_BITS-1:0] maint_entry = {maint_set, maint_way};
+
+  // locked lines
+  a_lock_owned :
+  assert property (@(posedge clk) disable iff (rst) (lock_vec & ~owned_vec) == '0)
+  else $error("a locked line is not E or M");
+
+  a_lock_held :
+  assert property (@(posedge clk) disable iff (rst) !grp_l1_unlock |=> ($past(
+      lock_vec
+  ) & ~lock_vec) == '0)
+  else $error("a lock bit fell without an unlock");
+
+  a_unlock_all :
+  assert property (@(posedge clk) disable iff (rst) grp_l1_unlock && !lock_event |=> lock_vec == '0)
+  else $error("a lock bit survived an unlock");
+
+  a_locked_tag_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      tag_write_valid |-> ((tag_write_row ^ tag_read_row) & locked_tag_mask) == '0)
+  else $error("a fill rewrote the tag of a locked way");
+
+  a_locked_not_evicted :
+  assert property (@(posedge clk) disable iff (rst) fill_new_tag |-> !lock_vec[fill_entry])
+  else $error("a fill took a locked way");
+
+  a_locked_not_supplied :
+  assert property (@(posedge clk) disable iff (rst)
+      m1_snoop_reads |-> !m1_hit_locked && m1_hit_dirty)
+  else $error("snoop data read from a locked or clean line");
+
+  a_snoop_read_unlocked :
+  assert property (@(posedge clk) disable iff (rst)
+      l1_snp_res_valid && maint_valid && !maint_write |-> !lock_vec[maint_entry])
+  else $error("snoop data read from a locked line");
+
+  a_snoop_data_follows :
+  assert property (@(posedge clk) disable iff (rst)
+      l1_snp_res_valid && l1_snp_res_action == `HSB_SACT_RESP_DATA && !$past(
+      l1_mshr_wb_take_valid
+  ) |=> l1_rdata_valid && l1_rdata_dest == `HSB_RDST_SNOOP && l1_rdata_tag == 8'($past(
+      l1_snp_res_id
+  )))
+  else $error("snoop data missing in m3");
+
+  a_bulk_locked :
+  assert property (@(posedge clk) disable iff (rst) !bulk_unlocked)
+  else $error("bulk write to an unlocked line");
+
+  // locks in strictly increasing rank, line mod 2**rank_bits, between two unlocks
+  a_lock_rank_order :
+  assert property (@(posedge clk) disable iff (rst)
+      lock_event && last_valid_reg && !grp_l1_unlock |-> lock_rank > last_rank_reg)
+  else $error("lock taken out of rank order");
+
+  // replacement
+  a_repl_candidate :
+  assert property (@(posedge clk) disable iff (rst)
+      repl_found |-> repl_candidate[repl_way] && cfg_way_enable[repl_way])
+  else $error("replacement chose a way that is not a candidate");
+
+  a_victim_not_pinned :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_new_tag && pin_vec[fill_entry] |-> fill_pinned && fill_pinned_way == fill_way)
+  else $error("a pinned way was chosen as victim");
+
+  a_victim_enabled :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_new_tag && !fill_pinned |-> cfg_way_enable[fill_way])
+  else $error("a disabled way was chosen as victim");
+
+  a_dataless_hits :
+  assert property (@(posedge clk) disable iff (rst) m1_fill && fill_dataless |-> m1_hit)
+  else $error("dataless fill without the line");
+
+  // pipeline
+  a_fill_two_slots :
+  assert property (@(posedge clk) disable iff (rst)
+      mshr_l1_fill_valid && l1_mshr_fill_ready |=> !issue)
+  else $error("an operation entered right behind a fill");
+
+  a_results_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      l1_snp_res_valid |-> !l1_mshr_fill_done_valid && !l1_grp_res_valid)
+  else $error("snoop result beside another result");
+
+  a_merge_slot_free :
+  assert property (@(posedge clk) disable iff (rst) merge_late |-> $past(!issue, 3))
+  else $error("late merge data over another operation's read data");
+
+  a_bank_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !bank_conflict)
+  else $error("two accesses to one bank in one cycle");
+
+  a_tag_copy_free :
+  assert property (@(posedge clk) disable iff (rst)
+      tag_write_valid |-> l1_fwd_tag_grant == '0 && !issue)
+  else $error("tag copy read while written");
+
+  // held requests
+  a_snoop_held :
+  assert property (@(posedge clk) disable iff (rst)
+      snp_l1_valid && !l1_snp_ready |=> snp_l1_valid &&
+          $stable(
+      {snp_l1_replay, snp_l1_opcode, snp_l1_line, snp_l1_id, snp_l1_slot}
+  ))
+  else $error("snoop request changed before ready");
+
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (rst)
+      mshr_l1_fill_valid && !l1_mshr_fill_ready |=> mshr_l1_fill_valid &&
+          $stable(
+      {mshr_l1_fill_id, mshr_l1_fill_line, mshr_l1_fill_state, mshr_l1_fill_lock,
+                   mshr_l1_fill_dataless, mshr_l1_fill_pinned, mshr_l1_fill_way,
+                   mshr_l1_fill_slot, mshr_l1_fill_wb_index, mshr_l1_fill_data}
+  ))
+  else $error("fill request changed before ready");
+
+  a_group_held :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_l1_valid && !l1_grp_ready |=> grp_l1_valid &&
+          $stable(
+      {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
+  ))
+  else $error("group request changed before ready");
+
+  // reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      rst |-> !l1_snp_ready && !l1_mshr_fill_ready && !l1_grp_ready &&
+          l1_fwd_tag_grant == '0 && l1_fwd_data_grant == '0 && l1_grp_bw_grant == '0 &&
+          !l1_snp_res_valid && !l1_mshr_fill_done_valid && !l1_grp_res_valid && !l1_rdata_valid)
+  else $error("activity during reset");
+
+endmodule
+
+bind hsb_l1 hsb_l1_checker #(
+    .LOAD_PORTS   (LOAD_PORTS),
+    .L1_SETS      (L1_SETS),
+    .L1_WAYS      (L1_WAYS),
+    .MSHRS        (MSHRS),
+    .GROUP_LINES  (GROUP_LINES),
+    .WB_BUFFERS   (WB_BUFFERS),
+    .SNOOP_ID_BITS(SNOOP_ID_BITS),
+    .BULK_PORTS   (BULK_PORTS)
+) u_hsb_l1_checker (
+    .clk                    (clk),
+    .rst                    (rst),
+    .cfg_way_enable         (cfg_way_enable),
+    .rank_bits              (4'($clog2(L1_SETS * L1_WAYS))),
+    .snp_l1_valid           (snp_l1_valid),
+    .snp_l1_replay          (snp_l1_replay),
+    .snp_l1_opcode          (snp_l1_opcode),
+    .snp_l1_line            (snp_l1_line),
+    .snp_l1_id              (snp_l1_id),
+    .snp_l1_slot            (snp_l1_slot),
+    .l1_snp_ready           (l1_snp_ready),
+    .mshr_l1_fill_valid     (mshr_l1_fill_valid),
+    .mshr_l1_fill_id        (mshr_l1_fill_id),
+    .mshr_l1_fill_line      (mshr_l1_fill_line),
+    .mshr_l1_fill_state     (mshr_l1_fill_state),
+    .mshr_l1_fill_lock      (mshr_l1_fill_lock),
+    .mshr_l1_fill_dataless  (mshr_l1_fill_dataless),
+    .mshr_l1_fill_pinned    (mshr_l1_fill_pinned),
+    .mshr_l1_fill_way       (mshr_l1_fill_way),
+    .mshr_l1_fill_slot      (mshr_l1_fill_slot),
+    .mshr_l1_fill_wb_index  (mshr_l1_fill_wb_index),
+    .mshr_l1_fill_data      (mshr_l1_fill_data),
+    .l1_mshr_fill_ready     (l1_mshr_fill_ready),
+    .grp_l1_valid           (grp_l1_valid),
+    .grp_l1_op              (grp_l1_op),
+    .grp_l1_line            (grp_l1_line),
+    .grp_l1_slot            (grp_l1_slot),
+    .grp_l1_need_data       (grp_l1_need_data),
+    .grp_l1_pass            (grp_l1_pass),
+    .l1_grp_ready           (l1_grp_ready),
+    .l1_snp_res_valid       (l1_snp_res_valid),
+    .l1_snp_res_action      (l1_snp_res_action),
+    .l1_snp_res_id          (l1_snp_res_id),
+    .l1_mshr_fill_done_valid(l1_mshr_fill_done_valid),
+    .l1_grp_res_valid       (l1_grp_res_valid),
+    .l1_mshr_wb_take_valid  (l1_mshr_wb_take_valid),
+    .l1_rdata_valid         (l1_rdata_valid),
+    .l1_rdata_dest          (l1_rdata_dest),
+    .l1_rdata_tag           (l1_rdata_tag),
+    .l1_fwd_tag_grant       (l1_fwd_tag_grant),
+    .l1_fwd_data_grant      (l1_fwd_data_grant),
+    .fwd_l1_data_set        (fwd_l1_data_set),
+    .fwd_l1_data_half       (fwd_l1_data_half),
+    .l1_grp_bw_grant        (l1_grp_bw_grant),
+    .grp_l1_bw_set          (grp_l1_bw_set),
+    .grp_l1_bw_way          (grp_l1_bw_way),
+    .grp_l1_unlock          (grp_l1_unlock),
+    .state_vec              (state_vec),
+    .lock_vec               (lock_vec),
+    .pin_vec                (pin_vec),
+    .tag_write_valid        (tag_write_valid),
+    .tag_write_set          (tag_write_set),
+    .tag_write_row          (tag_write_row),
+    .tag_read_row           (tag_read_row),
+    .update_valid           (update_valid),
+    .update_lock            (update_lock),
+    .update_line            (u_pipe.m1_line_reg),
+    .repl_candidate         (repl_candidate),
+    .repl_way               (repl_way),
+    .repl_found             (repl_found),
+    .fill_new_tag           (u_pipe.fill_new_tag),
+    .fill_way               (u_pipe.fill_way),
+    .fill_pinned            (u_pipe.m1_fill_pinned_reg),
+    .fill_pinned_way        (u_pipe.m1_fill_way_reg),
+    .fill_dataless          (u_pipe.m1_fill_dataless_reg),
+    .m1_fill                (u_pipe.is_fill),
+    .m1_hit                 (u_pipe.hit),
+    .m1_snoop_reads         (u_pipe.snoop_reads),
+    .m1_hit_locked          (u_pipe.hit_locked),
+    .m1_hit_dirty           (u_pipe.hit_dirty),
+    .maint_valid            (maint_valid),
+    .maint_write            (maint_write),
+    .maint_set              (maint_set),
+    .maint_way              (maint_way),
+    .merge_late             (u_pipe.m4_merge_reg)
+);
