@@ -6,7 +6,17 @@ rtl/hsb_sb.v
 rtl/hsb_grp_amo.v
 rtl/hsb_grp.v
 rtl/hsb_fwd.v
+rtl/hsb_l1_tags.v
+rtl/hsb_l1_data.v
+rtl/hsb_l1_state.v
+rtl/hsb_l1_repl.v
+rtl/hsb_l1_pipe.v
 rtl/hsb_l1.v
+rtl/hsb_mshr_arb.v
+rtl/hsb_mshr_alloc.v
+rtl/hsb_mshr_ret.v
+rtl/hsb_mshr_wb.v
+rtl/hsb_mshr_obq.v
 rtl/hsb_mshr.v
 rtl/hsb_snp.v
 rtl/hsb_top.v

@@ -1,0 +1,289 @@
+`include "hsb_defs.vh"
+
+module hsb_mshr_checker #(
+    parameter LOAD_PORTS    = 2,
+    parameter MSHRS         = 16,
+    parameter WB_BUFFERS    = 8,
+    parameter LOAD_ID_BITS  = 8,
+    parameter TXN_ID_BITS   = 6,
+    parameter SNOOP_ID_BITS = 8,
+    parameter OBQ_LINES     = 12
+) (
+    input logic                               clk,
+    input logic                               rst,
+    input logic [             LOAD_PORTS-1:0] fwd_mshr_valid,
+    input logic [LOAD_ID_BITS*LOAD_PORTS-1:0] fwd_mshr_id,
+    input logic [             LOAD_PORTS-1:0] mshr_fwd_accept,
+    input logic                               s_mret_valid,
+    input logic [           LOAD_ID_BITS-1:0] s_mret_id,
+    input logic [                        2:0] s_mret_reason,
+    input logic                               m_req_valid,
+    input logic                               m_req_ready,
+    input logic [                        2:0] m_req_opcode,
+    input logic [            TXN_ID_BITS-1:0] m_req_id,
+    input logic [                       41:0] m_req_line,
+    input logic                               m_rsp_valid,
+    input logic                               m_rsp_ready,
+    input logic [                        1:0] m_rsp_opcode,
+    input logic [            TXN_ID_BITS-1:0] m_rsp_id,
+    input logic                               m_rdat_ready,
+    input logic                               m_wdat_valid,
+    input logic                               m_wdat_ready,
+    input logic                               m_wdat_kind,
+    input logic [          SNOOP_ID_BITS-1:0] m_wdat_id,
+    input logic                               m_wdat_cancel,
+    input logic                               m_wdat_last,
+    input logic [                      255:0] m_wdat_data,
+    input logic                               mshr_l1_fill_valid,
+    input logic                               l1_mshr_fill_ready,
+    input logic [          $clog2(MSHRS)-1:0] mshr_l1_fill_id,
+    input logic [                       41:0] mshr_l1_fill_line,
+    input logic                               mshr_snp_ack_valid,
+    input logic                               snp_mshr_ack_ready,
+    input logic [            TXN_ID_BITS-1:0] mshr_snp_ack_id,
+    input logic [                MSHRS*4-1:0] entry_state,
+    input logic [                MSHRS*3-1:0] entry_kind,
+    input logic [               MSHRS*42-1:0] entry_line,
+    input logic [             WB_BUFFERS-1:0] wb_free,
+    input logic [             WB_BUFFERS-1:0] wb_active,
+    input logic [          WB_BUFFERS*42-1:0] wb_line,
+    input logic                               ret_pick_valid,
+    input logic                               ret_stage_valid,
+    input logic [    $clog2(OBQ_LINES+1)-1:0] obq_count,
+    input logic                               obq_push_a,
+    input logic                               obq_push_b,
+    input logic                               obq_pop
+);
+
+  localparam ORDERED = MSHRS - 1;
+  localparam WB_RESERVED = WB_BUFFERS - 1;
+  localparam TRACKED = MSHRS + WB_BUFFERS;
+  localparam [3:0] ST_FREE = 4'd0;
+  localparam [3:0] ST_REQ = 4'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // handshakes hold
+  a_req_stable :
+  assert property (m_req_valid && !m_req_ready |=> m_req_valid && $stable(
+      m_req_opcode
+  ) && $stable(
+      m_req_id
+  ) && $stable(
+      m_req_line
+  ));
+  a_wdat_stable :
+  assert property (m_wdat_valid && !m_wdat_ready |=> m_wdat_valid && $stable(
+      m_wdat_kind
+  ) && $stable(
+      m_wdat_id
+  ) && $stable(
+      m_wdat_cancel
+  ) && $stable(
+      m_wdat_last
+  ) && $stable(
+      m_wdat_data
+  ));
+  a_fill_stable :
+  assert property (mshr_l1_fill_valid && !l1_mshr_fill_ready |=> mshr_l1_fill_valid && $stable(
+      mshr_l1_fill_id
+  ) && $stable(
+      mshr_l1_fill_line
+  ));
+  a_ack_stable :
+  assert property (mshr_snp_ack_valid && !snp_mshr_ack_ready |=> mshr_snp_ack_valid && $stable(
+      mshr_snp_ack_id
+  ));
+
+  a_reset_not_ready :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_rsp_ready && !m_rdat_ready);
+
+  // one transaction per line
+  logic [TRACKED-1:0] line_busy;
+  logic [TRACKED*42-1:0] line_of;
+  for (genvar i = 0; i < MSHRS; i++) begin : g_mshr_busy
+    assign line_busy[i] = (entry_state[i*4+:4] != ST_FREE) && (entry_state[i*4+:4] != ST_REQ)
+        && (entry_state[i*4+:4] != 4'd8);
+    assign line_of[i*42+:42] = entry_line[i*42+:42];
+  end
+  assign line_busy[TRACKED-1:MSHRS] = wb_active;
+  assign line_of[TRACKED*42-1:MSHRS*42] = wb_line;
+
+  for (genvar i = 0; i < TRACKED; i++) begin : g_pair_outer
+    for (genvar j = i + 1; j < TRACKED; j++) begin : g_pair_inner
+      a_one_per_line :
+      assert property (!(line_busy[i] && line_busy[j] && (line_of[i*42+:42] == line_of[j*42+:42])));
+    end
+  end
+
+  // reserved entry and buffer
+  for (genvar i = 0; i < MSHRS; i++) begin : g_kind
+    wire [2:0] kind = entry_kind[i*3+:3];
+    wire ordered_kind = (kind == `HSB_REQ_READ_UNIQUE) || (kind == `HSB_REQ_UPGRADE);
+    if (i == ORDERED) begin : g_ordered
+      a_reserved_kind :
+      assert property ((entry_state[i*4+:4] != ST_FREE) |-> ordered_kind);
+    end else begin : g_ordinary
+      a_ordinary_kind :
+      assert property ((entry_state[i*4+:4] != ST_FREE) |-> !ordered_kind);
+    end
+  end
+
+  a_ordered_id :
+  assert property (m_req_valid && ((m_req_opcode == `HSB_REQ_READ_UNIQUE)
+      || (m_req_opcode == `HSB_REQ_UPGRADE)) |-> (32'(m_req_id) == ORDERED));
+  a_ordered_buffer :
+  assert property (m_req_valid && m_req_ready && (32'(m_req_id) == ORDERED)
+      |-> !wb_active[WB_RESERVED] && !wb_free[WB_RESERVED]);
+
+  // write-back data only after the go-ahead
+  logic [WB_BUFFERS-1:0] go_seen;
+  logic [WB_BUFFERS-1:0] wb_sent;
+  localparam WB_BITS = $clog2(WB_BUFFERS);
+  wire [WB_BITS-1:0] wdat_buffer = WB_BITS'(32'(m_wdat_id) - MSHRS);
+  wire [WB_BITS-1:0] rsp_buffer = WB_BITS'(32'(m_rsp_id) - MSHRS);
+  wire [WB_BITS-1:0] req_buffer = WB_BITS'(32'(m_req_id) - MSHRS);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      go_seen <= '0;
+      wb_sent <= '0;
+    end else begin
+      if (m_req_valid && m_req_ready && (m_req_opcode == `HSB_REQ_WRITE_BACK)) begin
+        wb_sent[req_buffer] <= 1'b1;
+      end
+      if (m_rsp_valid && m_rsp_ready && (m_rsp_opcode == `HSB_RSP_WB_GO)
+          && (32'(m_rsp_id) >= MSHRS) && (32'(m_rsp_id) < TRACKED) && wb_sent[rsp_buffer]) begin
+        go_seen[rsp_buffer] <= 1'b1;
+      end
+      if (m_wdat_valid && m_wdat_ready && (m_wdat_kind == `HSB_WDAT_WRITE_BACK) && m_wdat_last)
+      begin
+        go_seen[wdat_buffer] <= 1'b0;
+        wb_sent[wdat_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  a_wb_id :
+  assert property (m_wdat_valid && (m_wdat_kind == `HSB_WDAT_WRITE_BACK)
+      |-> (32'(m_wdat_id) >= MSHRS) && (32'(m_wdat_id) < TRACKED));
+  a_wb_after_go :
+  assert property (m_wdat_valid && (m_wdat_kind == `HSB_WDAT_WRITE_BACK) |-> go_seen[wdat_buffer]);
+  a_wb_beats_together :
+  assert property (m_wdat_valid && m_wdat_ready && (m_wdat_kind == `HSB_WDAT_WRITE_BACK)
+      && !m_wdat_last |=> m_wdat_valid && m_wdat_last && (m_wdat_kind == `HSB_WDAT_WRITE_BACK)
+      && $stable(
+      m_wdat_cancel
+  ) && $stable(
+      m_wdat_id
+  ));
+
+  // every accepted load answered exactly once
+  logic [2**LOAD_ID_BITS-1:0] waiting;
+  logic [2**LOAD_ID_BITS-1:0] waiting_set;
+  logic                       repeat_accept;
+
+  always_comb begin
+    waiting_set   = '0;
+    repeat_accept = 1'b0;
+    for (int p = 0; p < LOAD_PORTS; p++) begin
+      if (fwd_mshr_valid[p] && mshr_fwd_accept[p]) begin
+        repeat_accept = repeat_accept || waiting[fwd_mshr_id[p*LOAD_ID_BITS+:LOAD_ID_BITS]]
+            || waiting_set[fwd_mshr_id[p*LOAD_ID_BITS+:LOAD_ID_BITS]];
+        waiting_set[fwd_mshr_id[p*LOAD_ID_BITS+:LOAD_ID_BITS]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      waiting <= '0;
+    end else begin
+      waiting <= (waiting & ~(s_mret_valid ? ({{(2 ** LOAD_ID_BITS - 1) {1'b0}}, 1'b1} << s_mret_id)
+          : '0)) | waiting_set;
+    end
+  end
+
+  a_accept_once :
+  assert property (!repeat_accept);
+  a_answer_waiting :
+  assert property (s_mret_valid |-> waiting[s_mret_id]);
+  a_answer_reason :
+  assert property (s_mret_valid |-> (s_mret_reason == `HSB_LD_OK)
+      || (s_mret_reason == `HSB_LD_RETRY));
+
+  logic all_free;
+  always_comb begin
+    all_free = 1'b1;
+    for (int i = 0; i < MSHRS; i++) begin
+      all_free = all_free && (entry_state[i*4+:4] == ST_FREE);
+    end
+  end
+
+  a_all_answered :
+  assert property (all_free && !ret_pick_valid && !ret_stage_valid && !s_mret_valid
+      && (fwd_mshr_valid == '0) |-> (waiting == '0));
+
+  // outbound queue bound
+  a_obq_bound :
+  assert property ((32'(obq_count) + 32'(obq_push_a) + 32'(obq_push_b) - 32'(obq_pop))
+      <= OBQ_LINES);
+
+endmodule
+
+bind hsb_mshr hsb_mshr_checker #(
+    .LOAD_PORTS   (LOAD_PORTS),
+    .MSHRS        (MSHRS),
+    .WB_BUFFERS   (WB_BUFFERS),
+    .LOAD_ID_BITS (LOAD_ID_BITS),
+    .TXN_ID_BITS  (TXN_ID_BITS),
+    .SNOOP_ID_BITS(SNOOP_ID_BITS),
+    .OBQ_LINES    (OBQ_LINES)
+) u_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .fwd_mshr_valid    (fwd_mshr_valid),
+    .fwd_mshr_id       (fwd_mshr_id),
+    .mshr_fwd_accept   (mshr_fwd_accept),
+    .s_mret_valid      (s_mret_valid),
+    .s_mret_id         (s_mret_id),
+    .s_mret_reason     (s_mret_reason),
+    .m_req_valid       (m_req_valid),
+    .m_req_ready       (m_req_ready),
+    .m_req_opcode      (m_req_opcode),
+    .m_req_id          (m_req_id),
+    .m_req_line        (m_req_line),
+    .m_rsp_valid       (m_rsp_valid),
+    .m_rsp_ready       (m_rsp_ready),
+    .m_rsp_opcode      (m_rsp_opcode),
+    .m_rsp_id          (m_rsp_id),
+    .m_rdat_ready      (m_rdat_ready),
+    .m_wdat_valid      (m_wdat_valid),
+    .m_wdat_ready      (m_wdat_ready),
+    .m_wdat_kind       (m_wdat_kind),
+    .m_wdat_id         (m_wdat_id),
+    .m_wdat_cancel     (m_wdat_cancel),
+    .m_wdat_last       (m_wdat_last),
+    .m_wdat_data       (m_wdat_data),
+    .mshr_l1_fill_valid(mshr_l1_fill_valid),
+    .l1_mshr_fill_ready(l1_mshr_fill_ready),
+    .mshr_l1_fill_id   (mshr_l1_fill_id),
+    .mshr_l1_fill_line (mshr_l1_fill_line),
+    .mshr_snp_ack_valid(mshr_snp_ack_valid),
+    .snp_mshr_ack_ready(snp_mshr_ack_ready),
+    .mshr_snp_ack_id   (mshr_snp_ack_id),
+    .entry_state       (state_reg),
+    .entry_kind        (kind_reg),
+    .entry_line        (line_reg),
+    .wb_free           (wb_free),
+    .wb_active         (wb_active),
+    .wb_line           (wb_line),
+    .ret_pick_valid    (u_ret.pick_valid),
+    .ret_stage_valid   (u_ret.pick_valid_reg),
+    .obq_count         (u_obq.count_reg),
+    .obq_push_a        (u_obq.push_a_valid),
+    .obq_push_b        (u_obq.push_b_valid),
+    .obq_pop           (u_obq.pop)
+);

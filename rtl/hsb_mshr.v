@@ -1,0 +1,761 @@
+`include "hsb_defs.vh"
+
+module hsb_mshr #(
+    parameter LOAD_PORTS    = 2,
+    parameter L1_WAYS       = 8,
+    parameter MSHRS         = 16,
+    parameter GROUP_LINES   = 16,
+    parameter WB_BUFFERS    = 8,
+    parameter LOAD_ID_BITS  = 8,
+    parameter SNOOP_ID_BITS = 8,
+    parameter TXN_ID_BITS   = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // load misses
+    input  wire [             LOAD_PORTS-1:0] fwd_mshr_valid,
+    input  wire [          42*LOAD_PORTS-1:0] fwd_mshr_line,
+    input  wire [LOAD_ID_BITS*LOAD_PORTS-1:0] fwd_mshr_id,
+    input  wire [           6*LOAD_PORTS-1:0] fwd_mshr_offset,
+    input  wire [           2*LOAD_PORTS-1:0] fwd_mshr_size,
+    output wire [             LOAD_PORTS-1:0] mshr_fwd_accept,
+
+    // miss returns
+    output wire                    s_mret_valid,
+    output wire [LOAD_ID_BITS-1:0] s_mret_id,
+    output wire [             2:0] s_mret_reason,
+    output wire [            63:0] s_mret_data,
+
+    // ownership requests
+    input  wire                           grp_mshr_pf_valid,
+    input  wire [                   41:0] grp_mshr_pf_line,
+    output wire                           mshr_grp_pf_ready,
+    input  wire                           grp_mshr_ord_valid,
+    input  wire [                   41:0] grp_mshr_ord_line,
+    input  wire                           grp_mshr_ord_upgrade,
+    input  wire [    $clog2(L1_WAYS)-1:0] grp_mshr_ord_way,
+    input  wire [$clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
+    output wire                           mshr_grp_ord_ready,
+
+    // fills
+    output wire                           mshr_l1_fill_valid,
+    output wire [      $clog2(MSHRS)-1:0] mshr_l1_fill_id,
+    output wire [                   41:0] mshr_l1_fill_line,
+    output wire                           mshr_l1_fill_state,
+    output wire                           mshr_l1_fill_lock,
+    output wire                           mshr_l1_fill_dataless,
+    output wire                           mshr_l1_fill_pinned,
+    output wire [    $clog2(L1_WAYS)-1:0] mshr_l1_fill_way,
+    output wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
+    output wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_fill_wb_index,
+    output wire [                  511:0] mshr_l1_fill_data,
+    input  wire                           l1_mshr_fill_ready,
+    input  wire                           l1_mshr_fill_done_valid,
+    input  wire [      $clog2(MSHRS)-1:0] l1_mshr_fill_done_id,
+    input  wire                           l1_mshr_fill_done_alloc,
+    input  wire                           l1_mshr_fill_done_victim,
+    input  wire [                   41:0] l1_mshr_fill_done_victim_line,
+
+    // write-back buffers seen by the pipeline
+    output wire [        WB_BUFFERS-1:0] mshr_wb_valid,
+    output wire [     WB_BUFFERS*42-1:0] mshr_wb_line,
+    input  wire                          l1_mshr_wb_take_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
+    input  wire [     SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
+
+    // read data from the pipeline
+    input wire         l1_rdata_valid,
+    input wire [  1:0] l1_rdata_dest,
+    input wire [  7:0] l1_rdata_tag,
+    input wire [511:0] l1_rdata,
+
+    // completion acknowledgements, outbound queue level
+    output wire                   mshr_snp_ack_valid,
+    output wire [TXN_ID_BITS-1:0] mshr_snp_ack_id,
+    input  wire                   snp_mshr_ack_ready,
+    output wire                   mshr_snp_obq_high,
+
+    // l2 requests
+    output wire                   m_req_valid,
+    input  wire                   m_req_ready,
+    output wire [            2:0] m_req_opcode,
+    output wire [TXN_ID_BITS-1:0] m_req_id,
+    output wire [           41:0] m_req_line,
+
+    // l2 dataless responses
+    input  wire                   m_rsp_valid,
+    output wire                   m_rsp_ready,
+    input  wire [            1:0] m_rsp_opcode,
+    input  wire [TXN_ID_BITS-1:0] m_rsp_id,
+
+    // l2 inbound data
+    input  wire                   m_rdat_valid,
+    output wire                   m_rdat_ready,
+    input  wire [TXN_ID_BITS-1:0] m_rdat_id,
+    input  wire                   m_rdat_state,
+    input  wire                   m_rdat_last,
+    input  wire [          255:0] m_rdat_data,
+
+    // l2 outbound data
+    output wire                     m_wdat_valid,
+    input  wire                     m_wdat_ready,
+    output wire                     m_wdat_kind,
+    output wire [SNOOP_ID_BITS-1:0] m_wdat_id,
+    output wire                     m_wdat_cancel,
+    output wire                     m_wdat_last,
+    output wire [            255:0] m_wdat_data,
+
+    output wire mshr_err
+);
+
+  localparam LINE_BITS = 42;
+  localparam WAY_BITS = $clog2(L1_WAYS);
+  localparam SLOT_BITS = $clog2(GROUP_LINES);
+  localparam MSHR_ID_BITS = $clog2(MSHRS);
+  localparam WB_IDX_BITS = $clog2(WB_BUFFERS);
+  localparam WAITERS = 4;
+  localparam WAITER_BITS = 2;
+  localparam STATE_BITS = 4;
+  localparam KIND_BITS = 3;
+  localparam CANDIDATES = MSHRS + WB_BUFFERS;
+  localparam CANDIDATE_BITS = $clog2(CANDIDATES);
+  localparam ORDINARY = MSHRS - 1;
+  localparam OBQ_LINES = 12;
+  localparam OBQ_THRESHOLD = 8;
+  localparam [MSHR_ID_BITS-1:0] ORDERED = {MSHR_ID_BITS{1'b1}};
+  localparam [WB_IDX_BITS-1:0] WB_RESERVED = {WB_IDX_BITS{1'b1}};
+  localparam [MSHRS-1:0] ORDINARY_MASK = {1'b0, {ORDINARY{1'b1}}};
+  localparam [TXN_ID_BITS-1:0] TXN_MSHRS = MSHRS[TXN_ID_BITS-1:0];
+  localparam TXN_COUNT = MSHRS + WB_BUFFERS;
+  localparam [TXN_ID_BITS-1:0] TXN_END = TXN_COUNT[TXN_ID_BITS-1:0];
+
+  // mshr states
+  localparam [STATE_BITS-1:0] ST_FREE = 4'd0;
+  localparam [STATE_BITS-1:0] ST_REQ = 4'd1;
+  localparam [STATE_BITS-1:0] ST_GRANT = 4'd2;
+  localparam [STATE_BITS-1:0] ST_RETURN = 4'd3;
+  localparam [STATE_BITS-1:0] ST_FILL = 4'd4;
+  localparam [STATE_BITS-1:0] ST_FILLING = 4'd5;
+  localparam [STATE_BITS-1:0] ST_ACK = 4'd6;
+  localparam [STATE_BITS-1:0] ST_ACK_OUT = 4'd7;
+  localparam [STATE_BITS-1:0] ST_DROP = 4'd8;
+
+  // mshr entries
+  reg  [          MSHRS*STATE_BITS-1:0] state_reg;
+  reg  [           MSHRS*KIND_BITS-1:0] kind_reg;
+  reg  [           MSHRS*LINE_BITS-1:0] line_reg;
+  reg  [                     MSHRS-1:0] beat_reg;
+  reg  [                     MSHRS-1:0] grant_e_reg;
+  reg  [                     MSHRS-1:0] dataless_reg;
+  reg  [         MSHRS*WB_IDX_BITS-1:0] wb_index_reg;
+  reg  [               MSHRS*MSHRS-1:0] dep_mshr_reg;
+  reg  [          MSHRS*WB_BUFFERS-1:0] dep_wb_reg;
+  reg  [             MSHRS*WAITERS-1:0] waiter_valid_reg;
+  reg  [MSHRS*WAITERS*LOAD_ID_BITS-1:0] waiter_id_reg;
+  reg  [           MSHRS*WAITERS*6-1:0] waiter_offset_reg;
+  reg  [           MSHRS*WAITERS*2-1:0] waiter_size_reg;
+  reg  [                 MSHRS*512-1:0] data_reg;
+  reg  [                  WAY_BITS-1:0] ord_way_reg;
+  reg  [                 SLOT_BITS-1:0] ord_slot_reg;
+
+  // decoded entry state
+  wire [                     MSHRS-1:0] entry_free;
+  wire [                     MSHRS-1:0] entry_active;
+  wire [                     MSHRS-1:0] entry_joinable;
+  wire [                     MSHRS-1:0] entry_return;
+  wire [                     MSHRS-1:0] entry_data_ok;
+  wire [                     MSHRS-1:0] entry_fill;
+  wire [                     MSHRS-1:0] entry_ack;
+  wire [                     MSHRS-1:0] entry_send;
+
+  // write-back buffers
+  wire [                WB_BUFFERS-1:0] wb_free;
+  wire [                WB_BUFFERS-1:0] wb_active;
+  wire [                WB_BUFFERS-1:0] wb_request;
+  wire [                WB_BUFFERS-1:0] wb_wait_go;
+  wire [      WB_BUFFERS*LINE_BITS-1:0] wb_line;
+
+  // load ports padded to two lanes
+  wire [                           1:0] port_valid;
+  wire [                          83:0] port_line;
+  wire [            2*LOAD_ID_BITS-1:0] port_id;
+  wire [                          11:0] port_offset;
+  wire [                           3:0] port_size;
+  wire [                 LINE_BITS-1:0] line0;
+  wire [                 LINE_BITS-1:0] line1;
+
+  genvar i;
+  genvar w;
+  generate
+    if (LOAD_PORTS > 1) begin : g_two_ports
+      assign port_valid  = fwd_mshr_valid[1:0] & {2{!rst}};
+      assign port_line   = fwd_mshr_line[83:0];
+      assign port_id     = fwd_mshr_id[2*LOAD_ID_BITS-1:0];
+      assign port_offset = fwd_mshr_offset[11:0];
+      assign port_size   = fwd_mshr_size[3:0];
+    end else begin : g_one_port
+      assign port_valid  = {1'b0, fwd_mshr_valid[0] && !rst};
+      assign port_line   = {{LINE_BITS{1'b0}}, fwd_mshr_line};
+      assign port_id     = {{LOAD_ID_BITS{1'b0}}, fwd_mshr_id};
+      assign port_offset = {6'd0, fwd_mshr_offset};
+      assign port_size   = {2'd0, fwd_mshr_size};
+    end
+  endgenerate
+
+  assign line0 = port_line[LINE_BITS-1:0];
+  assign line1 = port_line[2*LINE_BITS-1:LINE_BITS];
+
+  // victim reported this cycle, not yet in its buffer
+  wire                   victim_now;
+  wire [WB_IDX_BITS-1:0] victim_wb;
+  wire [ WB_BUFFERS-1:0] victim_onehot;
+  assign victim_now = l1_mshr_fill_done_valid && l1_mshr_fill_done_alloc && l1_mshr_fill_done_victim;
+  assign victim_wb = wb_index_reg[l1_mshr_fill_done_id*WB_IDX_BITS+:WB_IDX_BITS];
+  assign victim_onehot = {{(WB_BUFFERS - 1) {1'b0}}, victim_now} << victim_wb;
+
+  generate
+    for (i = 0; i < MSHRS; i = i + 1) begin : g_decode
+      wire [STATE_BITS-1:0] state = state_reg[i*STATE_BITS+:STATE_BITS];
+      wire [WAITERS-1:0] waiters = waiter_valid_reg[i*WAITERS+:WAITERS];
+      assign entry_free[i] = state == ST_FREE;
+      assign entry_active[i] = (state != ST_FREE) && (state != ST_DROP);
+      assign entry_joinable[i] = (state == ST_REQ) || (state == ST_GRANT)
+          || ((state == ST_RETURN) && !dataless_reg[i]);
+      assign entry_return[i] = ((state == ST_RETURN) || (state == ST_DROP)) && (waiters != 4'b0000);
+      assign entry_data_ok[i] = (state == ST_RETURN) && !dataless_reg[i];
+      assign entry_fill[i] = state == ST_FILL;
+      assign entry_ack[i] = state == ST_ACK;
+      assign entry_send[i] = (state == ST_REQ) && (dep_mshr_reg[i*MSHRS+:MSHRS] == {MSHRS{1'b0}})
+          && (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] == {WB_BUFFERS{1'b0}});
+    end
+  endgenerate
+
+  // load miss allocation and joins
+  wire [       MSHRS-1:0] port0_mshr_dep;
+  wire [       MSHRS-1:0] port1_mshr_dep;
+  wire [  WB_BUFFERS-1:0] port0_wb_dep;
+  wire [  WB_BUFFERS-1:0] port1_wb_dep;
+  wire                    join0;
+  wire [MSHR_ID_BITS-1:0] join0_index;
+  wire [ WAITER_BITS-1:0] join0_slot;
+  wire                    new0;
+  wire [MSHR_ID_BITS-1:0] new0_index;
+  wire                    share;
+  wire                    join1;
+  wire [MSHR_ID_BITS-1:0] join1_index;
+  wire [ WAITER_BITS-1:0] join1_slot;
+  wire                    new1;
+  wire [MSHR_ID_BITS-1:0] new1_index;
+  wire                    pf_alloc;
+  wire [MSHR_ID_BITS-1:0] pf_index;
+  wire                    ord_ready;
+  wire                    ord_alloc;
+
+  hsb_mshr_alloc #(
+      .MSHRS     (MSHRS),
+      .WB_BUFFERS(WB_BUFFERS)
+  ) u_alloc (
+      .rst             (rst),
+      .port_valid      (port_valid),
+      .line0           (line0),
+      .line1           (line1),
+      .entry_line      (line_reg),
+      .entry_active    (entry_active),
+      .entry_free      (entry_free),
+      .entry_joinable  (entry_joinable),
+      .entry_waiters   (waiter_valid_reg),
+      .wb_line         (wb_line),
+      .wb_active       (wb_active),
+      .wb_reserved_free(wb_free[WB_RESERVED]),
+      .victim_valid    (victim_now),
+      .victim_line     (l1_mshr_fill_done_victim_line),
+      .victim_onehot   (victim_onehot),
+      .pf_valid        (grp_mshr_pf_valid),
+      .pf_line         (grp_mshr_pf_line),
+      .ord_valid       (grp_mshr_ord_valid),
+      .ord_line        (grp_mshr_ord_line),
+      .port0_mshr_dep  (port0_mshr_dep),
+      .port1_mshr_dep  (port1_mshr_dep),
+      .port0_wb_dep    (port0_wb_dep),
+      .port1_wb_dep    (port1_wb_dep),
+      .join0           (join0),
+      .join0_index     (join0_index),
+      .join0_slot      (join0_slot),
+      .new0            (new0),
+      .new0_index      (new0_index),
+      .share           (share),
+      .join1           (join1),
+      .join1_index     (join1_index),
+      .join1_slot      (join1_slot),
+      .new1            (new1),
+      .new1_index      (new1_index),
+      .pf_alloc        (pf_alloc),
+      .pf_index        (pf_index),
+      .ord_ready       (ord_ready)
+  );
+
+  generate
+    if (LOAD_PORTS > 1) begin : g_two_accept
+      assign mshr_fwd_accept = {share || join1 || new1, join0 || new0};
+    end else begin : g_one_accept
+      assign mshr_fwd_accept = join0 || new0;
+    end
+  endgenerate
+
+  assign mshr_grp_pf_ready = !rst;
+  assign ord_alloc = grp_mshr_ord_valid && ord_ready;
+  assign mshr_grp_ord_ready = ord_ready;
+
+  always @(posedge clk) begin
+    if (ord_alloc) begin
+      ord_way_reg  <= grp_mshr_ord_way;
+      ord_slot_reg <= grp_mshr_ord_slot;
+    end
+  end
+
+  // l2 request selection
+  // A buffer's index is taken from the low id bits, which holds because MSHRS is a multiple
+  // of WB_BUFFERS.
+  wire                            req_load;
+  wire                            req_pick_valid;
+  wire [      CANDIDATE_BITS-1:0] req_pick_index;
+  wire [CANDIDATES*LINE_BITS-1:0] req_lines = {wb_line, line_reg};
+  wire                            req_pick_wb = req_pick_index >= MSHRS[CANDIDATE_BITS-1:0];
+  reg                             req_valid_reg;
+  reg  [           KIND_BITS-1:0] req_opcode_reg;
+  reg  [         TXN_ID_BITS-1:0] req_id_reg;
+  reg  [           LINE_BITS-1:0] req_line_reg;
+
+  assign req_load = !req_valid_reg || m_req_ready;
+
+  hsb_mshr_arb #(
+      .COUNT     (CANDIDATES),
+      .INDEX_BITS(CANDIDATE_BITS)
+  ) u_req_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    ({wb_request, entry_send}),
+      .advance    (req_load),
+      .grant_valid(req_pick_valid),
+      .grant_index(req_pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      req_valid_reg  <= 1'b0;
+      req_opcode_reg <= `HSB_REQ_READ_SHARED;
+      req_id_reg     <= {TXN_ID_BITS{1'b0}};
+      req_line_reg   <= {LINE_BITS{1'b0}};
+    end else if (req_load) begin
+      req_valid_reg <= req_pick_valid;
+      req_opcode_reg <= req_pick_wb ? `HSB_REQ_WRITE_BACK :
+          kind_reg[req_pick_index[MSHR_ID_BITS-1:0]*KIND_BITS+:KIND_BITS];
+      req_id_reg <= {{(TXN_ID_BITS - CANDIDATE_BITS) {1'b0}}, req_pick_index};
+      req_line_reg <= req_lines[req_pick_index*LINE_BITS+:LINE_BITS];
+    end
+  end
+
+  assign m_req_valid  = req_valid_reg;
+  assign m_req_opcode = req_opcode_reg;
+  assign m_req_id     = req_id_reg;
+  assign m_req_line   = req_line_reg;
+
+  // responses
+  wire rsp_fire = m_rsp_valid && !rst;
+  wire rdat_fire = m_rdat_valid && !rst;
+  wire rsp_is_mshr = m_rsp_id < TXN_MSHRS;
+  wire rsp_is_wb = !rsp_is_mshr && (m_rsp_id < TXN_END);
+  wire [MSHR_ID_BITS-1:0] rsp_mshr = m_rsp_id[MSHR_ID_BITS-1:0];
+  wire [WB_IDX_BITS-1:0] rsp_wb = m_rsp_id[WB_IDX_BITS-1:0];
+  wire [STATE_BITS-1:0] rsp_state = state_reg[rsp_mshr*STATE_BITS+:STATE_BITS];
+  wire [KIND_BITS-1:0] rsp_kind = kind_reg[rsp_mshr*KIND_BITS+:KIND_BITS];
+  wire rsp_open = rsp_is_mshr && (rsp_state == ST_GRANT) && !beat_reg[rsp_mshr]
+      && !(rdat_fire && (m_rdat_id == m_rsp_id));
+  wire rsp_grant = rsp_fire && rsp_open && (m_rsp_opcode == `HSB_RSP_GRANT_UPGRADE)
+      && (rsp_kind == `HSB_REQ_UPGRADE);
+  wire rsp_nack = rsp_fire && rsp_open && (m_rsp_opcode == `HSB_RSP_NACK)
+      && (rsp_kind == `HSB_REQ_READ_UNIQUE_PREFETCH);
+  wire rsp_go = rsp_fire && rsp_is_wb && (m_rsp_opcode == `HSB_RSP_WB_GO) && wb_wait_go[rsp_wb];
+
+  wire rdat_is_mshr = m_rdat_id < TXN_MSHRS;
+  wire [MSHR_ID_BITS-1:0] rdat_mshr = m_rdat_id[MSHR_ID_BITS-1:0];
+  wire rdat_hit = rdat_fire && rdat_is_mshr
+      && (state_reg[rdat_mshr*STATE_BITS+:STATE_BITS] == ST_GRANT)
+      && (m_rdat_last == beat_reg[rdat_mshr]);
+
+  reg err_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      err_reg <= 1'b0;
+    end else begin
+      err_reg <= (rsp_fire && !rsp_grant && !rsp_nack && !rsp_go) || (rdat_fire && !rdat_hit);
+    end
+  end
+
+  assign m_rsp_ready  = !rst;
+  assign m_rdat_ready = !rst;
+  assign mshr_err     = err_reg;
+
+  // miss returns, one waiter a cycle
+  wire [MSHRS*WAITERS-1:0] ret_pick_mask;
+
+  hsb_mshr_ret #(
+      .MSHRS       (MSHRS),
+      .LOAD_ID_BITS(LOAD_ID_BITS)
+  ) u_ret (
+      .clk          (clk),
+      .rst          (rst),
+      .entry_return (entry_return),
+      .entry_data_ok(entry_data_ok),
+      .waiter_valid (waiter_valid_reg),
+      .waiter_id    (waiter_id_reg),
+      .waiter_offset(waiter_offset_reg),
+      .waiter_size  (waiter_size_reg),
+      .line_data    (data_reg),
+      .pick_mask    (ret_pick_mask),
+      .s_mret_valid (s_mret_valid),
+      .s_mret_id    (s_mret_id),
+      .s_mret_reason(s_mret_reason),
+      .s_mret_data  (s_mret_data)
+  );
+
+  // fill issue, after a write-back buffer is reserved
+  wire                    fill_load;
+  wire                    fill_pick_valid;
+  wire [MSHR_ID_BITS-1:0] fill_pick_index;
+  wire [ WB_IDX_BITS-1:0] wb_pick;
+  wire                    wb_any;
+  wire [       MSHRS-1:0] fill_ready = entry_fill & ({MSHRS{wb_any}} | ~ORDINARY_MASK);
+  wire                    fill_pick_ordered = fill_pick_index == ORDERED;
+  reg                     fill_valid_reg;
+  reg  [MSHR_ID_BITS-1:0] fill_id_reg;
+
+  assign fill_load = !fill_valid_reg || l1_mshr_fill_ready;
+
+  hsb_mshr_arb #(
+      .COUNT     (MSHRS),
+      .INDEX_BITS(MSHR_ID_BITS)
+  ) u_fill_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (fill_ready),
+      .advance    (fill_load),
+      .grant_valid(fill_pick_valid),
+      .grant_index(fill_pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_valid_reg <= 1'b0;
+      fill_id_reg    <= {MSHR_ID_BITS{1'b0}};
+    end else if (fill_load) begin
+      fill_valid_reg <= fill_pick_valid;
+      fill_id_reg    <= fill_pick_index;
+    end
+  end
+
+  wire fill_ordered = fill_id_reg == ORDERED;
+  assign mshr_l1_fill_valid = fill_valid_reg;
+  assign mshr_l1_fill_id = fill_id_reg;
+  assign mshr_l1_fill_line = line_reg[fill_id_reg*LINE_BITS+:LINE_BITS];
+  assign mshr_l1_fill_state = grant_e_reg[fill_id_reg] || fill_ordered;
+  assign mshr_l1_fill_lock = fill_ordered;
+  assign mshr_l1_fill_dataless = dataless_reg[fill_id_reg];
+  assign mshr_l1_fill_pinned = fill_ordered
+      && (kind_reg[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_UPGRADE);
+  assign mshr_l1_fill_way = ord_way_reg;
+  assign mshr_l1_fill_slot = ord_slot_reg;
+  assign mshr_l1_fill_wb_index = wb_index_reg[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
+  assign mshr_l1_fill_data = data_reg[fill_id_reg*512+:512];
+
+  // completion acknowledgements
+  reg                     ack_valid_reg;
+  reg  [MSHR_ID_BITS-1:0] ack_id_reg;
+  wire                    ack_load = !ack_valid_reg || snp_mshr_ack_ready;
+  wire                    ack_pick_valid;
+  wire [MSHR_ID_BITS-1:0] ack_pick_index;
+
+  hsb_mshr_arb #(
+      .COUNT     (MSHRS),
+      .INDEX_BITS(MSHR_ID_BITS)
+  ) u_ack_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (entry_ack),
+      .advance    (ack_load),
+      .grant_valid(ack_pick_valid),
+      .grant_index(ack_pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_valid_reg <= 1'b0;
+      ack_id_reg    <= {MSHR_ID_BITS{1'b0}};
+    end else if (ack_load) begin
+      ack_valid_reg <= ack_pick_valid;
+      ack_id_reg    <= ack_pick_index;
+    end
+  end
+
+  assign mshr_snp_ack_valid = ack_valid_reg;
+  assign mshr_snp_ack_id = {{(TXN_ID_BITS - MSHR_ID_BITS) {1'b0}}, ack_id_reg};
+
+  // entry updates
+  wire [MSHRS-1:0] entry_ended = entry_free | (~entry_active);
+
+  generate
+    for (i = 0; i < MSHRS; i = i + 1) begin : g_entry
+      localparam [MSHR_ID_BITS-1:0] INDEX = i;
+      wire [STATE_BITS-1:0] state = state_reg[i*STATE_BITS+:STATE_BITS];
+      wire alloc0 = new0 && (new0_index == INDEX);
+      wire alloc1 = new1 && (new1_index == INDEX);
+      wire alloc_pf = pf_alloc && (pf_index == INDEX);
+      wire alloc_ord = ord_alloc && (INDEX == ORDERED);
+      wire req_take = req_load && req_pick_valid && !req_pick_wb
+          && (req_pick_index[MSHR_ID_BITS-1:0] == INDEX);
+      wire data_in = rdat_hit && (rdat_mshr == INDEX);
+      wire grant_data = data_in && m_rdat_last;
+      wire grant_dataless = rsp_grant && (rsp_mshr == INDEX);
+      wire nack = rsp_nack && (rsp_mshr == INDEX);
+      wire fill_take = fill_load && fill_pick_valid && (fill_pick_index == INDEX);
+      wire fill_done = l1_mshr_fill_done_valid && (l1_mshr_fill_done_id == INDEX)
+          && (state == ST_FILLING);
+      wire ack_take = ack_load && ack_pick_valid && (ack_pick_index == INDEX);
+      wire ack_done = ack_valid_reg && snp_mshr_ack_ready && (ack_id_reg == INDEX);
+      wire victim_dep = victim_now && (state == ST_REQ)
+          && (line_reg[i*LINE_BITS+:LINE_BITS] == l1_mshr_fill_done_victim_line);
+      wire [WAITERS-1:0] set_port0;
+      wire [WAITERS-1:0] set_port1;
+      wire [WAITERS-1:0] waiters_next = (waiter_valid_reg[i*WAITERS+:WAITERS]
+          & ~ret_pick_mask[i*WAITERS+:WAITERS]) | set_port0 | set_port1;
+
+      for (w = 0; w < WAITERS; w = w + 1) begin : g_slot
+        localparam [WAITER_BITS-1:0] SLOT = w;
+        assign set_port0[w] = (join0 && (join0_index == INDEX) && (join0_slot == SLOT))
+            || (alloc0 && (SLOT == 2'd0));
+        assign set_port1[w] = (join1 && (join1_index == INDEX) && (join1_slot == SLOT))
+            || (share && (new0_index == INDEX) && (SLOT == 2'd1))
+            || (alloc1 && (SLOT == 2'd0));
+
+        always @(posedge clk) begin
+          if (set_port0[w]) begin
+            waiter_id_reg[(i*WAITERS+w)*LOAD_ID_BITS+:LOAD_ID_BITS] <= port_id[LOAD_ID_BITS-1:0];
+            waiter_offset_reg[(i*WAITERS+w)*6+:6] <= port_offset[5:0];
+            waiter_size_reg[(i*WAITERS+w)*2+:2] <= port_size[1:0];
+          end else if (set_port1[w]) begin
+            waiter_id_reg[(i*WAITERS+w)*LOAD_ID_BITS+:LOAD_ID_BITS] <=
+                port_id[2*LOAD_ID_BITS-1:LOAD_ID_BITS];
+            waiter_offset_reg[(i*WAITERS+w)*6+:6] <= port_offset[11:6];
+            waiter_size_reg[(i*WAITERS+w)*2+:2] <= port_size[3:2];
+          end
+        end
+      end
+
+      // control state
+      always @(posedge clk) begin
+        if (rst) begin
+          state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
+          waiter_valid_reg[i*WAITERS+:WAITERS] <= {WAITERS{1'b0}};
+          dep_mshr_reg[i*MSHRS+:MSHRS] <= {MSHRS{1'b0}};
+          dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= {WB_BUFFERS{1'b0}};
+          beat_reg[i] <= 1'b0;
+          dataless_reg[i] <= 1'b0;
+          grant_e_reg[i] <= 1'b0;
+        end else begin
+          waiter_valid_reg[i*WAITERS+:WAITERS] <= waiters_next;
+          dep_mshr_reg[i*MSHRS+:MSHRS] <= dep_mshr_reg[i*MSHRS+:MSHRS] & ~entry_ended;
+          dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] & wb_active)
+              | (victim_dep ? victim_onehot : {WB_BUFFERS{1'b0}});
+          case (state)
+            ST_FREE: begin
+              beat_reg[i] <= 1'b0;
+              dataless_reg[i] <= 1'b0;
+              if (alloc0 || alloc1 || alloc_pf || alloc_ord) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_REQ;
+              end
+              if (alloc0) begin
+                dep_mshr_reg[i*MSHRS+:MSHRS] <= port0_mshr_dep;
+                dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= port0_wb_dep;
+              end else if (alloc1) begin
+                dep_mshr_reg[i*MSHRS+:MSHRS] <= port1_mshr_dep;
+                dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= port1_wb_dep;
+              end else begin
+                dep_mshr_reg[i*MSHRS+:MSHRS] <= {MSHRS{1'b0}};
+                dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= {WB_BUFFERS{1'b0}};
+              end
+            end
+            ST_REQ: begin
+              if (req_take) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_GRANT;
+              end
+            end
+            ST_GRANT: begin
+              if (data_in) begin
+                beat_reg[i] <= !beat_reg[i];
+              end
+              if (grant_data) begin
+                grant_e_reg[i] <= m_rdat_state;
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_RETURN;
+              end else if (grant_dataless) begin
+                grant_e_reg[i] <= `HSB_GRANT_E;
+                dataless_reg[i] <= 1'b1;
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_RETURN;
+              end else if (nack) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <=
+                    (waiters_next != {WAITERS{1'b0}}) ? ST_DROP : ST_FREE;
+              end
+            end
+            ST_RETURN: begin
+              if (waiters_next == {WAITERS{1'b0}}) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FILL;
+              end
+            end
+            ST_DROP: begin
+              if (waiters_next == {WAITERS{1'b0}}) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
+              end
+            end
+            ST_FILL: begin
+              if (fill_take) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FILLING;
+              end
+            end
+            ST_FILLING: begin
+              if (fill_done) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_ACK;
+              end
+            end
+            ST_ACK: begin
+              if (ack_take) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_ACK_OUT;
+              end
+            end
+            ST_ACK_OUT: begin
+              if (ack_done) begin
+                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
+              end
+            end
+            default: begin
+              state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
+            end
+          endcase
+        end
+      end
+
+      // request payload and line data
+      always @(posedge clk) begin
+        if (alloc0) begin
+          line_reg[i*LINE_BITS+:LINE_BITS] <= line0;
+          kind_reg[i*KIND_BITS+:KIND_BITS] <= `HSB_REQ_READ_SHARED;
+        end else if (alloc1) begin
+          line_reg[i*LINE_BITS+:LINE_BITS] <= line1;
+          kind_reg[i*KIND_BITS+:KIND_BITS] <= `HSB_REQ_READ_SHARED;
+        end else if (alloc_pf) begin
+          line_reg[i*LINE_BITS+:LINE_BITS] <= grp_mshr_pf_line;
+          kind_reg[i*KIND_BITS+:KIND_BITS] <= `HSB_REQ_READ_UNIQUE_PREFETCH;
+        end else if (alloc_ord) begin
+          line_reg[i*LINE_BITS+:LINE_BITS] <= grp_mshr_ord_line;
+          kind_reg[i*KIND_BITS+:KIND_BITS] <= grp_mshr_ord_upgrade ?
+              `HSB_REQ_UPGRADE : `HSB_REQ_READ_UNIQUE;
+        end
+        if (data_in) begin
+          data_reg[(i*2+beat_reg[i])*256+:256] <= m_rdat_data;
+        end
+        if (fill_take) begin
+          wb_index_reg[i*WB_IDX_BITS+:WB_IDX_BITS] <= fill_pick_ordered ? WB_RESERVED : wb_pick;
+        end
+      end
+    end
+  endgenerate
+
+  // write-back buffers
+  wire                     take_late_valid;
+  wire [SNOOP_ID_BITS-1:0] take_late_id;
+  wire                     take_push_valid;
+  wire [SNOOP_ID_BITS-1:0] take_push_id;
+  wire [            511:0] take_push_data;
+  wire                     send_valid;
+  wire [SNOOP_ID_BITS-1:0] send_id;
+  wire                     send_cancel;
+  wire [            511:0] send_data;
+  wire                     send_done;
+
+  hsb_mshr_wb #(
+      .MSHRS        (MSHRS),
+      .WB_BUFFERS   (WB_BUFFERS),
+      .SNOOP_ID_BITS(SNOOP_ID_BITS)
+  ) u_wb (
+      .clk              (clk),
+      .rst              (rst),
+      .reserve_valid    (fill_load && fill_pick_valid && !fill_pick_ordered),
+      .reserve_index    (wb_pick),
+      .ord_reserve      (ord_alloc),
+      .fill_done_valid  (l1_mshr_fill_done_valid),
+      .fill_done_index  (victim_wb),
+      .fill_done_victim (l1_mshr_fill_done_alloc && l1_mshr_fill_done_victim),
+      .fill_done_line   (l1_mshr_fill_done_victim_line),
+      .req_take_valid   (req_load && req_pick_valid && req_pick_wb),
+      .req_take_index   (req_pick_index[WB_IDX_BITS-1:0]),
+      .go_valid         (rsp_go),
+      .go_index         (rsp_wb),
+      .victim_data_valid(l1_rdata_valid && (l1_rdata_dest == `HSB_RDST_VICTIM)),
+      .victim_data_index(l1_rdata_tag[WB_IDX_BITS-1:0]),
+      .victim_data      (l1_rdata),
+      .take_valid       (l1_mshr_wb_take_valid),
+      .take_index       (l1_mshr_wb_take_index),
+      .take_id          (l1_mshr_wb_take_id),
+      .buffer_free      (wb_free),
+      .buffer_active    (wb_active),
+      .buffer_request   (wb_request),
+      .buffer_wait_go   (wb_wait_go),
+      .buffer_line      (wb_line),
+      .spare_valid      (wb_any),
+      .spare_index      (wb_pick),
+      .take_late_valid  (take_late_valid),
+      .take_late_id     (take_late_id),
+      .take_push_valid  (take_push_valid),
+      .take_push_id     (take_push_id),
+      .take_push_data   (take_push_data),
+      .send_valid       (send_valid),
+      .send_id          (send_id),
+      .send_cancel      (send_cancel),
+      .send_data        (send_data),
+      .send_done        (send_done)
+  );
+
+  assign mshr_wb_valid = wb_active;
+  assign mshr_wb_line  = wb_line;
+
+  // outbound data
+  wire snoop_data = l1_rdata_valid && (l1_rdata_dest == `HSB_RDST_SNOOP);
+
+  hsb_mshr_obq #(
+      .SNOOP_ID_BITS(SNOOP_ID_BITS),
+      .LINES        (OBQ_LINES),
+      .THRESHOLD    (OBQ_THRESHOLD)
+  ) u_obq (
+      .clk          (clk),
+      .rst          (rst),
+      .push_a_valid (snoop_data || take_late_valid),
+      .push_a_id    (snoop_data ? l1_rdata_tag[SNOOP_ID_BITS-1:0] : take_late_id),
+      .push_a_data  (l1_rdata),
+      .push_b_valid (take_push_valid),
+      .push_b_id    (take_push_id),
+      .push_b_data  (take_push_data),
+      .wb_valid     (send_valid),
+      .wb_id        (send_id),
+      .wb_cancel    (send_cancel),
+      .wb_data      (send_data),
+      .wb_done      (send_done),
+      .high         (mshr_snp_obq_high),
+      .m_wdat_valid (m_wdat_valid),
+      .m_wdat_ready (m_wdat_ready),
+      .m_wdat_kind  (m_wdat_kind),
+      .m_wdat_id    (m_wdat_id),
+      .m_wdat_cancel(m_wdat_cancel),
+      .m_wdat_last  (m_wdat_last),
+      .m_wdat_data  (m_wdat_data)
+  );
+
+endmodule

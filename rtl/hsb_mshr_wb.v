@@ -1,0 +1,222 @@
+`include "hsb_defs.vh"
+
+module hsb_mshr_wb #(
+    parameter MSHRS         = 16,
+    parameter WB_BUFFERS    = 8,
+    parameter SNOOP_ID_BITS = 8
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire                          reserve_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] reserve_index,
+    input  wire                          ord_reserve,
+    input  wire                          fill_done_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] fill_done_index,
+    input  wire                          fill_done_victim,
+    input  wire [                  41:0] fill_done_line,
+    input  wire                          req_take_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] req_take_index,
+    input  wire                          go_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] go_index,
+    input  wire                          victim_data_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] victim_data_index,
+    input  wire [                 511:0] victim_data,
+    input  wire                          take_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] take_index,
+    input  wire [     SNOOP_ID_BITS-1:0] take_id,
+    output wire [        WB_BUFFERS-1:0] buffer_free,
+    output wire [        WB_BUFFERS-1:0] buffer_active,
+    output wire [        WB_BUFFERS-1:0] buffer_request,
+    output wire [        WB_BUFFERS-1:0] buffer_wait_go,
+    output wire [     WB_BUFFERS*42-1:0] buffer_line,
+    output wire                          spare_valid,
+    output reg  [$clog2(WB_BUFFERS)-1:0] spare_index,
+    output wire                          take_late_valid,
+    output wire [     SNOOP_ID_BITS-1:0] take_late_id,
+    output wire                          take_push_valid,
+    output wire [     SNOOP_ID_BITS-1:0] take_push_id,
+    output wire [                 511:0] take_push_data,
+    output wire                          send_valid,
+    output wire [     SNOOP_ID_BITS-1:0] send_id,
+    output wire                          send_cancel,
+    output wire [                 511:0] send_data,
+    input  wire                          send_done
+);
+
+  localparam LINE_BITS = 42;
+  localparam INDEX_BITS = $clog2(WB_BUFFERS);
+  localparam STATE_BITS = 3;
+  localparam [INDEX_BITS-1:0] RESERVED_INDEX = {INDEX_BITS{1'b1}};
+  localparam [SNOOP_ID_BITS-1:0] ID_BASE = MSHRS[SNOOP_ID_BITS-1:0];
+
+  // buffer states
+  localparam [STATE_BITS-1:0] ST_FREE = 3'd0;
+  localparam [STATE_BITS-1:0] ST_RESERVED = 3'd1;
+  localparam [STATE_BITS-1:0] ST_VICTIM = 3'd2;
+  localparam [STATE_BITS-1:0] ST_WAIT_GO = 3'd3;
+  localparam [STATE_BITS-1:0] ST_SEND = 3'd4;
+
+  reg     [   WB_BUFFERS*STATE_BITS-1:0] state_reg;
+  reg     [    WB_BUFFERS*LINE_BITS-1:0] line_reg;
+  reg     [          WB_BUFFERS*512-1:0] data_reg;
+  reg     [              WB_BUFFERS-1:0] data_valid_reg;
+  reg     [              WB_BUFFERS-1:0] taken_reg;
+  reg     [              WB_BUFFERS-1:0] take_wait_reg;
+  reg     [WB_BUFFERS*SNOOP_ID_BITS-1:0] take_id_reg;
+
+  reg                                    sending_reg;
+  reg     [              INDEX_BITS-1:0] sending_index_reg;
+  wire    [              WB_BUFFERS-1:0] send_ready;
+  wire                                   send_pick_valid;
+  wire    [              INDEX_BITS-1:0] send_pick_index;
+  wire                                   send_load;
+
+  // first free buffer for an ordinary fill
+  wire    [              WB_BUFFERS-1:0] spare = buffer_free & {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
+  reg                                    spare_found;
+  integer                                n;
+
+  assign spare_valid = spare != {WB_BUFFERS{1'b0}};
+
+  always @* begin
+    spare_found = 1'b0;
+    spare_index = {INDEX_BITS{1'b0}};
+    for (n = 0; n < WB_BUFFERS; n = n + 1) begin
+      if (spare[n] && !spare_found) begin
+        spare_found = 1'b1;
+        spare_index = n[INDEX_BITS-1:0];
+      end
+    end
+  end
+
+  // snoop takes
+  assign take_late_valid = victim_data_valid
+      && (take_wait_reg[victim_data_index] || (take_valid && (take_index == victim_data_index)));
+  assign take_late_id = take_wait_reg[victim_data_index] ?
+      take_id_reg[victim_data_index*SNOOP_ID_BITS+:SNOOP_ID_BITS] : take_id;
+  assign take_push_valid = take_valid && data_valid_reg[take_index];
+  assign take_push_id = take_id;
+  assign take_push_data = data_reg[take_index*512+:512];
+
+  // data send selection, held until both beats are out
+  assign send_load = !sending_reg || send_done;
+
+  hsb_mshr_arb #(
+      .COUNT     (WB_BUFFERS),
+      .INDEX_BITS(INDEX_BITS)
+  ) u_send_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (send_ready),
+      .advance    (send_load),
+      .grant_valid(send_pick_valid),
+      .grant_index(send_pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sending_reg       <= 1'b0;
+      sending_index_reg <= {INDEX_BITS{1'b0}};
+    end else if (send_load) begin
+      sending_reg       <= send_pick_valid;
+      sending_index_reg <= send_pick_index;
+    end
+  end
+
+  assign send_valid  = sending_reg;
+  assign send_id     = ID_BASE + {{(SNOOP_ID_BITS - INDEX_BITS) {1'b0}}, sending_index_reg};
+  assign send_cancel = taken_reg[sending_index_reg];
+  assign send_data   = data_reg[sending_index_reg*512+:512];
+
+  genvar k;
+  generate
+    for (k = 0; k < WB_BUFFERS; k = k + 1) begin : g_buffer
+      localparam [INDEX_BITS-1:0] INDEX = k;
+      wire [STATE_BITS-1:0] state = state_reg[k*STATE_BITS+:STATE_BITS];
+      wire reserve = (reserve_valid && (reserve_index == INDEX))
+          || (ord_reserve && (INDEX == RESERVED_INDEX));
+      wire done = fill_done_valid && (fill_done_index == INDEX);
+      wire data_in = victim_data_valid && (victim_data_index == INDEX);
+      wire take = take_valid && (take_index == INDEX);
+      wire sent = sending_reg && send_done && (sending_index_reg == INDEX);
+
+      assign buffer_free[k] = state == ST_FREE;
+      assign buffer_active[k] = (state == ST_VICTIM) || (state == ST_WAIT_GO) || (state == ST_SEND);
+      assign buffer_request[k] = state == ST_VICTIM;
+      assign buffer_wait_go[k] = state == ST_WAIT_GO;
+      assign buffer_line[k*LINE_BITS+:LINE_BITS] = line_reg[k*LINE_BITS+:LINE_BITS];
+      assign send_ready[k] = (state == ST_SEND) && data_valid_reg[k]
+          && !(sending_reg && (sending_index_reg == INDEX));
+
+      always @(posedge clk) begin
+        if (rst) begin
+          state_reg[k*STATE_BITS+:STATE_BITS] <= ST_FREE;
+          data_valid_reg[k] <= 1'b0;
+          taken_reg[k] <= 1'b0;
+          take_wait_reg[k] <= 1'b0;
+        end else begin
+          case (state)
+            ST_FREE: begin
+              if (reserve) begin
+                state_reg[k*STATE_BITS+:STATE_BITS] <= ST_RESERVED;
+              end
+            end
+            ST_RESERVED: begin
+              if (done) begin
+                state_reg[k*STATE_BITS+:STATE_BITS] <= fill_done_victim ? ST_VICTIM : ST_FREE;
+              end
+            end
+            ST_VICTIM: begin
+              if (req_take_valid && (req_take_index == INDEX)) begin
+                state_reg[k*STATE_BITS+:STATE_BITS] <= ST_WAIT_GO;
+              end
+            end
+            ST_WAIT_GO: begin
+              if (go_valid && (go_index == INDEX)) begin
+                state_reg[k*STATE_BITS+:STATE_BITS] <= ST_SEND;
+              end
+            end
+            ST_SEND: begin
+              if (sent) begin
+                state_reg[k*STATE_BITS+:STATE_BITS] <= ST_FREE;
+              end
+            end
+            default: begin
+              state_reg[k*STATE_BITS+:STATE_BITS] <= ST_FREE;
+            end
+          endcase
+
+          if (done && fill_done_victim) begin
+            data_valid_reg[k] <= 1'b0;
+            taken_reg[k] <= 1'b0;
+            take_wait_reg[k] <= 1'b0;
+          end else begin
+            if (data_in) begin
+              data_valid_reg[k] <= 1'b1;
+              take_wait_reg[k]  <= 1'b0;
+            end else if (take && !data_valid_reg[k]) begin
+              take_wait_reg[k] <= 1'b1;
+            end
+            if (take) begin
+              taken_reg[k] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      // line and data
+      always @(posedge clk) begin
+        if (done && fill_done_victim) begin
+          line_reg[k*LINE_BITS+:LINE_BITS] <= fill_done_line;
+        end
+        if (data_in) begin
+          data_reg[k*512+:512] <= victim_data;
+        end
+        if (take) begin
+          take_id_reg[k*SNOOP_ID_BITS+:SNOOP_ID_BITS] <= take_id;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
