@@ -1,0 +1,332 @@
+Verification
+============
+
+The top-level testbench runs four ``hsb_top`` instances on one clock in
+Verilator, each with a C++ model of its core pipeline, load queue and private
+L2 channels, and all four on one C++ home node. The home node keeps memory,
+the per-line serialization and an inclusive snoop filter. The reference is a
+transaction-level TSO memory model that checks every run at the end. The
+testbench and the model are written from the interface specification alone,
+and where they disagree with the design the specification decides.
+
+The bound SystemVerilog checkers in ``dv/checkers`` are compiled into every
+build and run with ``--assert``. A failed design assertion fails the test.
+
+Harness
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``dv/tb/hsb_tb.h``
+     - build constants, the core, home node, checker, firmware and harness
+       classes
+   * - ``dv/tb/hsb_bits.h``
+     - field access on Verilated ports of any width, including ``VlWide``
+       ports, so one source serves both builds
+   * - ``dv/tb/hsb_core.cpp``
+     - core pipeline and load queue
+   * - ``dv/tb/hsb_home.cpp``
+     - L2 channels, home node and snoop filter
+   * - ``dv/tb/hsb_checker.cpp``
+     - TSO reference model and final-memory check
+   * - ``dv/tb/hsb_harness.cpp``
+     - clocking, reset schedule, APB firmware, run phases and watchdog
+   * - ``dv/tb/hsb_tests.cpp``
+     - the test list
+   * - ``dv/tb/hsb_main.cpp``
+     - runner: one named test, a list, or all tests, each in its own process
+
+The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
+which is given together with the small build's ``-G`` values.
+
+Core model
+~~~~~~~~~~
+
+Each core keeps a reorder buffer of up to 48 instructions drawn from a test
+generator. Stores, fences and AMOs are allocated in order, up to
+``COMMIT_WIDTH`` a cycle while ``s_alloc_ready`` is high, and take their
+index from ``s_alloc_index``. Address and data writes follow in random order
+after random delays. Every load carries the index of the next queue entry at
+its dispatch as ``s_load_sq_bound``, a tag that is not reused before its
+response, and is issued again after any replay. Loads behind a fence wait for
+that fence's ``s_fence_done``. Instructions retire in order: a store commits
+once both writes are in, a fence commits at the head, and an AMO commits only
+as the oldest instruction and retires after its response. A mispredict flush
+removes a random uncommitted tail of the reorder buffer, possibly in the same
+cycle as commits, and names its oldest queue entry on ``s_flush_index``.
+
+The load queue squashes every completed but unretired load whose line
+appears on ``s_notice_line`` in that cycle or later, which models TSO
+load-load speculation.
+
+Home node
+~~~~~~~~~
+
+The home node serializes each line. It snoops the owner for ReadShared and
+every other holder for ReadUnique, Upgrade and ReadUniquePrefetch, forwards a
+SnpNack as the Nack of a prefetch, answers an Upgrade with data when the
+requester no longer holds the line, waits for CompAck before the next
+transaction on a line, and sends the write-back go-ahead only when the line
+is free. A ReadUnique or Upgrade waits for as long as the owner keeps its
+snoop parked. The snoop filter has configurable sets and ways, and a request
+that finds its set full back-invalidates an idle line of the set. The freed
+entry is handed to that request so that it cannot be starved.
+
+Every channel gets random latency, random ready on ``m_req_ready``,
+``m_srsp_ready`` and ``m_wdat_ready``, and random gaps on responses, data and
+snoops. Messages from one block reach the home node in the order the block
+sent them. A test may also ask the home node for snoops of its own, at a
+random rate or as many as the block accepts.
+
+When a block is reset, the home node first takes in the messages already
+accepted from it, answers its open snoops as SnpResp I, ends its requests and
+write-backs, drops everything queued for it and removes it from the snoop
+filter.
+
+Firmware
+~~~~~~~~
+
+After every reset each block's APB sequencer reads ID and BUILD, checks that
+STATUS shows narrow mode, checks that a WAY_ENABLE write is refused, writes
+RANK_CAP with the log2 of the smaller of ``L1_SETS x L1_WAYS`` and the snoop
+filter's sets, checks the effective modulus in STATUS, writes CONTROL.COMMIT
+and checks that narrow mode has ended and that a later RANK_CAP write is
+refused. A narrow-mode test leaves out the commit. Cores start once the
+firmware of every block is done.
+
+Reference model and checks
+--------------------------
+
+Addresses belong to one of three pools.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pool
+     - accesses
+     - check
+   * - shared
+     - 8-byte stores with values unique per word, loads of every size
+     - TSO happens-before graph and coherence order
+   * - private to one core
+     - stores and loads of every size, AMOs of every operation
+     - exact per-byte value in program order, final memory
+   * - AMO
+     - 64-bit AMO add of 1 from every core
+     - old values all distinct, final value is the initial value plus the
+       number of adds
+
+Shared-word values are built from four 16-bit fields, each a bijection of the
+store's number within its word, so a load of 2, 4 or 8 bytes names its store
+exactly. A 1-byte load names it only when one store matches; otherwise only
+its value is checked.
+
+The home node reports every dirty line it receives. Each changed word must
+carry a committed, unflushed store of the block that sent it and must not go
+back to an older value. The order of these values is the coherence order of
+the word. A store that never reached the home node is placed just before the
+next store of its core to that word that did, and a committed store with no
+such successor fails the run unless its core was reset after the commit.
+
+At the end the checker builds a graph from program order without the
+store-to-load pairs (fences and AMOs keep every order), reads-from between
+cores, coherence order and from-reads, and fails the run on a cycle, which it
+prints. It also fails a load that reads a younger store of its own core, a
+flushed store, a store of another core that never reached the home node, or
+a value older than the core's own latest earlier store to that word.
+
+Bytes lost by a block reset are whatever the home node holds afterwards, which
+is the last value it received. The private image of the reset core is reloaded
+from the home node, and AMO-pool checks are turned off in tests with resets.
+
+The following are checked in every run:
+
+* valid and payload stable until ready on every block output channel, two
+  data beats with ``m_wdat_last`` on the second, the same kind, id and cancel
+  on both beats
+* request ids in range (MSHR ids for reads, write-back buffer ids for
+  WriteBack), not reused before the end of their transaction, and at most
+  one transaction per line
+* snoop responses only for accepted snoops, SnpNack only for
+  SnpUniquePrefetch, final state I for SnpUnique and SnpUniquePrefetch,
+  SnpRespData I for a snoop to a line waiting for write-back, snoop data
+  only with SnpRespData, dirty data only from the line's owner, CompAck only
+  after a grant
+* write-back data only after the go-ahead, cancelled exactly when a snoop
+  took the data
+* at most three snoops accepted in any four cycles
+* one response per load, right-aligned data with zero upper bits, one
+  ``s_fence_done`` per committed fence, one AMO response per committed AMO
+* every ready and valid output low while ``rst`` is high (from the first
+  clock edge), every ready high in the first cycle after reset
+* APB ready in the first access cycle, PSLVERR exactly where expected, STATUS
+  bit 3 clear at the end of every test
+* a watchdog: a run fails when no instruction retires and no firmware access
+  completes for 20,000 cycles
+
+The largest number of cycles from snoop acceptance to its SnpResp or
+SnpRespData is printed for every run, together with the largest among snoops
+whose outbound channels stayed ready. The 12-cycle limit itself is asserted
+by the design's own checker.
+
+Tests
+-----
+
+Every test has a fixed seed and runs from random initial state with
+``+verilator+rand+reset+2``. Each prints one PASS or FAIL line with its
+reason, and the runner ends with the line ``N passed, N failed``. A test
+named in ``dv/tests/cases/known_failures.txt``, with a reason on its line, is
+reported as known and not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - builds
+   * - ``random_mixed_1`` to ``_3``
+     - four cores, shared pool with rank ties and set conflicts, private
+       pools, AMOs, fences, store bursts that build groups, flushes, home
+       snoops, backpressure everywhere
+     - both
+   * - ``random_no_amo``
+     - as above without AMOs
+     - both
+   * - ``random_stall_heavy``
+     - ready at 30 percent on every channel, long latencies
+     - both
+   * - ``abc_pattern``
+     - stores a, b, c with c in a's line; readers load c then b, so c without
+       b is a graph cycle
+     - both
+   * - ``opposite_groups``
+     - two cores build groups over the same two lines in opposite order
+     - both
+   * - ``partial_overlap``
+     - loads over a coalesced SB entry and an older queued store with late
+       data; requires replays on partial cover and on data pending
+     - both
+   * - ``fences``
+     - store-buffering and message-passing patterns with fences on four cores
+     - both
+   * - ``amo_ops``
+     - every AMO operation in 32 and 64 bits with younger loads and stores;
+       requires replays behind an AMO
+     - both
+   * - ``dr12_amo_commit``
+     - the same with late AMO addresses and three cores of random traffic
+     - both
+   * - ``amo_then_load``
+     - a load younger than an AMO to the same address reads its result
+     - both
+   * - ``store_address_unknown``
+     - loads while an older store has no address; requires replays with
+       reason 3
+     - both
+   * - ``snoop_during_load``
+     - message passing with home snoops on both lines; requires notices
+     - both
+   * - ``dr1_rank_tie``
+     - the DR1 sequence P, Q, P, R, Q with P and R of one rank, mirrored on a
+       second core
+     - both
+   * - ``dr2_park_full``
+     - one core writes groups of ``GROUP_LINES`` lines while three others
+       read and write them; requires parked snoops
+     - both
+   * - ``dr3_merge_race``
+     - a lock on a line held in S races a remote store to the same line
+     - both
+   * - ``dr4_upgrade_pin``
+     - the set is filled by loads while an Upgrade waits 150 extra cycles;
+       requires a dataless grant
+     - both
+   * - ``dr5_nack_replay``
+     - loads join a prefetch that is nacked; requires a Nack
+     - both
+   * - ``dr6_firmware_cap``
+     - random traffic, one block reset alone; its firmware checks narrow mode
+       until COMMIT, the refused cap and way writes and the modulus in STATUS
+     - both
+   * - ``dr7_reset_parked``
+     - a block with parked snoops is reset four times, with a store and a
+       load in the first cycle after each reset
+     - both
+   * - ``dr9_snoop_rate``
+     - the home node keeps a snoop ready for core 0 in every cycle during
+       random traffic
+     - both
+   * - ``filter_set_cap``
+     - snoop filter of 16 sets and 2 ways, cap 16, traffic on lines of two
+       filter sets; requires back-invalidation
+     - both
+   * - ``wb_reserved_cross``
+     - lines {0, sets+1} and {1, sets} as crossing groups on two cores after
+       filling both sets with dirty lines
+     - both
+   * - ``reset_all``
+     - all four blocks and the home node reset in mid-traffic, a store, a
+       load and a snoop in the first cycle after
+     - both
+   * - ``reset_one``
+     - one block reset twice while the others run
+     - both
+   * - ``narrow_mode``
+     - core 0 never gets COMMIT; it must take exactly one lock per group
+     - both
+
+Running
+-------
+
+One binary serves each build. Without test names it runs every test, each in
+its own process, ``--jobs`` at a time. ``--log`` names the folder that
+receives one log per test with the cover counts, ``--known`` names the
+known-failure list and ``--timeout`` limits each test in seconds. With the
+environment variable ``HSB_CONTINUE`` set, a run goes on past a design
+assertion so that the end-to-end checks are seen too, and the test still
+fails. ``HSB_TRACE`` prints the core-side port events to the log.
+
+Status
+------
+
+The suite was compiled against the first complete RTL and run on both builds
+with the commands of the Makefile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - passed
+     - failed
+     - first failure in most tests
+   * - large
+     - 0
+     - 27
+     - load-pipeline assertion on port 1 within 40 cycles
+   * - small
+     - 2 (``partial_overlap``, ``store_address_unknown``)
+     - 25
+     - store-buffer placement and merge assertions after 300 to 1,900 cycles
+
+With ``HSB_CONTINUE`` the end-to-end checks passed in every test without AMOs
+or resets (``random_no_amo``, ``abc_pattern``, ``opposite_groups``,
+``fences``, ``dr1_rank_tie`` to ``dr4_upgrade_pin``, ``snoop_during_load``)
+and failed in the AMO, reset and write-back tests. The largest snoop latency
+seen, parked snoops included, was 493 cycles in ``dr9_snoop_rate`` on the
+large build.
+
+Not covered
+-----------
+
+* Way disable and a change of the rank modulus while running (the
+  specification refuses WAY_ENABLE writes in this release), the MODE,
+  DRAIN_TIMER and WATERMARK registers, and the throughput and write-count
+  targets.
+* The snoop acceptance rule's data-queue threshold, which is not visible at
+  the ports.
+* A check that a load replayed with reason 7 after a notice was in flight at
+  the notice. Only the end result, TSO order of the retired loads, is checked.
+* Functional coverage beyond the counters printed in each log.

@@ -1,0 +1,778 @@
+#include <algorithm>
+#include <sstream>
+
+#include "hsb_bits.h"
+#include "hsb_tb.h"
+
+namespace {
+
+enum Channel { kReq = 0, kSrsp = 1, kWdat = 2 };
+
+const char* txn_name(HomeTxn::Type type) {
+  switch (type) {
+    case HomeTxn::Type::ReadShared: return "ReadShared";
+    case HomeTxn::Type::ReadUnique: return "ReadUnique";
+    case HomeTxn::Type::Upgrade: return "Upgrade";
+    case HomeTxn::Type::Prefetch: return "ReadUniquePrefetch";
+    case HomeTxn::Type::WriteBack: return "WriteBack";
+    default: return "Evict";
+  }
+}
+
+std::string who(int core) { return "core " + std::to_string(core) + ": "; }
+
+}  // namespace
+
+Line& Home::mem(uint64_t line) {
+  auto it = memory.find(line);
+  if (it != memory.end()) return it->second;
+  Line data{};
+  harness->checker.init_line(line, data);
+  return memory.emplace(line, data).first->second;
+}
+
+uint64_t Home::latency() { return static_cast<uint64_t>(rng.range(config.min_latency, config.max_latency)); }
+
+// port sampling, protocol checks at every transfer
+void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
+  Port& port = ports[core];
+  if (port.in_reset) return;
+
+  // requests
+  bool req_valid = top->m_req_valid;
+  uint64_t req_payload[3] = {top->m_req_opcode, top->m_req_id, top->m_req_line};
+  if (port.req_hold && (!req_valid || !std::equal(req_payload, req_payload + 3, port.req_hold_payload)))
+    harness->fail(who(core) + "m_req payload changed or valid dropped before m_req_ready");
+  if (req_valid && port.req_ready) {
+    int opcode = static_cast<int>(req_payload[0]);
+    int id = static_cast<int>(req_payload[1]);
+    uint64_t line = req_payload[2];
+    if (opcode > 4) harness->fail(who(core) + "request opcode " + std::to_string(opcode));
+    bool wb = opcode == 4;
+    if (wb && (id < kMshrs || id >= kMshrs + kWbBuffers))
+      harness->fail(who(core) + "write-back with id " + std::to_string(id) + " outside the write-back buffers");
+    if (!wb && id >= kMshrs) harness->fail(who(core) + "request with id " + std::to_string(id) + " outside the mshrs");
+    if (port.txns.count(id)) harness->fail(who(core) + "transaction id " + std::to_string(id) + " reused before its end");
+    for (auto& entry : port.txns)
+      if (entry.second.line == line)
+        harness->fail(who(core) + "second transaction on line " + hex(line) + " while id " + std::to_string(entry.first) +
+                      " is outstanding");
+    BlockTxn record;
+    record.opcode = opcode;
+    record.line = line;
+    record.start_cycle = cycle;
+    port.txns[id] = record;
+    InMsg msg;
+    msg.channel = kReq;
+    msg.opcode = opcode;
+    msg.id = id;
+    msg.line = line;
+    msg.when = port.last_in_when = std::max(port.last_in_when, cycle + latency());
+    port.inbound.push_back(msg);
+    harness->cover[std::string("request opcode ") + std::to_string(opcode)]++;
+  }
+  port.req_hold = req_valid && !port.req_ready;
+  std::copy(req_payload, req_payload + 3, port.req_hold_payload);
+
+  // snoop responses and completion acknowledgements
+  bool srsp_valid = top->m_srsp_valid;
+  uint64_t srsp_payload[4] = {top->m_srsp_opcode, top->m_srsp_id, top->m_srsp_state, 0};
+  if (port.srsp_hold && (!srsp_valid || !std::equal(srsp_payload, srsp_payload + 4, port.srsp_hold_payload)))
+    harness->fail(who(core) + "m_srsp payload changed or valid dropped before m_srsp_ready");
+  if (srsp_valid && !port.srsp_ready) port.srsp_stall_cycles++;
+  if (srsp_valid && srsp_payload[0] < 2) {
+    auto it = port.snoops.find(static_cast<int>(srsp_payload[1]));
+    if (it != port.snoops.end() && it->second.accepted && !it->second.first_seen) {
+      it->second.first_seen = true;
+      uint64_t wait = cycle - it->second.accept_cycle;
+      port.max_snoop_latency = std::max(port.max_snoop_latency, wait);
+      if (it->second.clean_path) port.max_snoop_latency_ready = std::max(port.max_snoop_latency_ready, wait);
+    }
+  }
+  if (srsp_valid && port.srsp_ready) {
+    int opcode = static_cast<int>(srsp_payload[0]);
+    int id = static_cast<int>(srsp_payload[1]);
+    int state = static_cast<int>(srsp_payload[2]);
+    if (opcode == 3) {
+      auto it = port.txns.find(id);
+      if (it == port.txns.end() || !it->second.granted)
+        harness->fail(who(core) + "CompAck for id " + std::to_string(id) + " without a grant");
+      else
+        port.txns.erase(it);
+    } else {
+      auto it = port.snoops.find(id);
+      if (it == port.snoops.end() || !it->second.accepted || it->second.responded) {
+        harness->fail(who(core) + "snoop response for id " + std::to_string(id) + " with no snoop outstanding");
+      } else {
+        SnoopRec& snoop = it->second;
+        snoop.responded = true;
+        if (opcode == 2 && snoop.opcode != 2)
+          harness->fail(who(core) + "SnpNack to a snoop other than SnpUniquePrefetch, line " + hex(snoop.line));
+        if (opcode < 2 && snoop.opcode != 0 && state != 0)
+          harness->fail(who(core) + "final state S after SnpUnique or SnpUniquePrefetch, line " + hex(snoop.line));
+        snoop.transfer_opcode = opcode;
+        if (opcode != 1 && snoop.data_seen)
+          harness->fail(who(core) + "SnpResp without data after data beats, line " + hex(snoop.line));
+        for (auto& entry : port.txns) {
+          BlockTxn& txn = entry.second;
+          if (txn.opcode != 4 || txn.line != snoop.line || snoop.accept_cycle <= txn.start_cycle) continue;
+          if (opcode != 1 || state != 0)
+            harness->fail(who(core) + "snoop to a line waiting for write-back not answered SnpRespData I, line " +
+                          hex(snoop.line));
+          txn.snooped_with_data = true;
+        }
+        if (opcode == 1) {
+          for (auto& entry : port.txns)
+            if (entry.second.opcode == 4 && entry.second.line == snoop.line) entry.second.snooped_with_data = true;
+        }
+        if (opcode == 2) port.snoops_nacked++;
+        else port.snoops_answered++;
+        harness->cover[std::string("snoop response ") + std::to_string(opcode) + " to snoop " + std::to_string(snoop.opcode)]++;
+      }
+    }
+    InMsg msg;
+    msg.channel = kSrsp;
+    msg.opcode = opcode;
+    msg.id = id;
+    msg.state = state;
+    msg.when = port.last_in_when = std::max(port.last_in_when, cycle + latency());
+    port.inbound.push_back(msg);
+  }
+  port.srsp_hold = srsp_valid && !port.srsp_ready;
+  std::copy(srsp_payload, srsp_payload + 4, port.srsp_hold_payload);
+
+  // outbound data
+  bool wdat_valid = top->m_wdat_valid;
+  uint64_t wdat_payload[6] = {top->m_wdat_kind, top->m_wdat_id, top->m_wdat_cancel, top->m_wdat_last,
+                              get_field(top->m_wdat_data, 0, 64), get_field(top->m_wdat_data, 192, 64)};
+  if (port.wdat_hold && (!wdat_valid || !std::equal(wdat_payload, wdat_payload + 6, port.wdat_hold_payload)))
+    harness->fail(who(core) + "m_wdat payload changed or valid dropped before m_wdat_ready");
+  if (wdat_valid && port.wdat_ready) {
+    int kind = static_cast<int>(wdat_payload[0]);
+    int id = static_cast<int>(wdat_payload[1]);
+    bool cancel = wdat_payload[2];
+    bool last = wdat_payload[3];
+    if (port.wdat_beat == 0) {
+      if (last) harness->fail(who(core) + "m_wdat_last on the first beat");
+      port.wdat_kind = kind;
+      port.wdat_id = id;
+      port.wdat_cancel = cancel;
+      get_beat(top->m_wdat_data, port.wdat_first);
+      port.wdat_beat = 1;
+    } else {
+      if (!last) harness->fail(who(core) + "m_wdat_last low on the second beat");
+      if (kind != port.wdat_kind || id != port.wdat_id || cancel != port.wdat_cancel)
+        harness->fail(who(core) + "kind, id or cancel differ between the two data beats");
+      InMsg msg;
+      msg.channel = kWdat;
+      msg.kind = kind;
+      msg.id = id;
+      msg.cancel = cancel;
+      std::copy(port.wdat_first, port.wdat_first + 32, msg.data.begin());
+      get_beat(top->m_wdat_data, msg.data.data() + 32);
+      port.wdat_beat = 0;
+      if (kind == 0) {
+        auto it = port.snoops.find(id);
+        if (it == port.snoops.end() || !it->second.accepted)
+          harness->fail(who(core) + "snoop data for id " + std::to_string(id) + " with no snoop outstanding");
+        else if (it->second.responded && it->second.transfer_opcode != 1)
+          harness->fail(who(core) + "snoop data after a response without data, line " + hex(it->second.line));
+        if (it != port.snoops.end()) it->second.data_seen = true;
+        if (cancel) harness->fail(who(core) + "m_wdat_cancel on snoop data");
+      } else {
+        auto it = port.txns.find(id);
+        if (it == port.txns.end() || it->second.opcode != 4 || !it->second.go_ahead) {
+          harness->fail(who(core) + "write-back data for id " + std::to_string(id) + " before its go-ahead");
+        } else {
+          msg.line = it->second.line;
+          if (cancel && !it->second.snooped_with_data)
+            harness->fail(who(core) + "write-back data cancelled with no snoop answered from the buffer, line " +
+                          hex(it->second.line));
+          if (!cancel && it->second.snooped_with_data)
+            harness->fail(who(core) + "write-back data not cancelled after a snoop took it, line " + hex(it->second.line));
+          harness->cover[cancel ? "write-back cancelled" : "write-back data"]++;
+          port.txns.erase(it);
+        }
+      }
+      msg.when = port.last_in_when = std::max(port.last_in_when, cycle + latency());
+      port.inbound.push_back(msg);
+    }
+  }
+  port.wdat_hold = wdat_valid && !port.wdat_ready;
+  std::copy(wdat_payload, wdat_payload + 6, port.wdat_hold_payload);
+
+  // inbound transfers
+  if (port.rsp_valid && top->m_rsp_ready) {
+    OutMsg& msg = port.rsp.front();
+    auto it = port.txns.find(msg.id);
+    if (it != port.txns.end()) {
+      if (msg.opcode == 0) it->second.granted = true;
+      if (msg.opcode == 1) port.txns.erase(it);
+      if (msg.opcode == 2) it->second.go_ahead = true;
+    }
+    port.rsp.pop_front();
+    port.rsp_valid = false;
+  }
+  if (port.rdat_valid && top->m_rdat_ready) {
+    OutMsg& msg = port.rdat.front();
+    if (msg.beat == 1) {
+      auto it = port.txns.find(msg.id);
+      if (it != port.txns.end()) it->second.granted = true;
+    }
+    port.rdat.pop_front();
+    port.rdat_valid = false;
+  }
+  if (port.snp_valid && top->m_snp_ready) {
+    OutMsg& msg = port.snp.front();
+    SnoopRec& snoop = port.snoops[msg.id];
+    snoop.accepted = true;
+    snoop.accept_cycle = cycle;
+    for (int i = 3; i > 0; --i) port.snoop_accepts[i] = port.snoop_accepts[i - 1];
+    port.snoop_accepts[0] = cycle;
+    if (port.snoop_accepts[3] != 0 && cycle - port.snoop_accepts[3] < 4)
+      harness->fail(who(core) + "four snoops accepted in four consecutive cycles");
+    port.snp.pop_front();
+    port.snp_valid = false;
+  }
+
+  // snoops waiting on a stalled outbound channel do not count for the latency limit
+  if (!port.srsp_ready || !port.wdat_ready)
+    for (auto& entry : port.snoops)
+      if (entry.second.accepted && !entry.second.first_seen) entry.second.clean_path = false;
+}
+
+void Home::send_rsp(int core, int opcode, int id, uint64_t cycle, uint64_t extra) {
+  Port& port = ports[core];
+  OutMsg msg;
+  msg.opcode = opcode;
+  msg.id = id;
+  msg.when = port.last_rsp_when = std::max(port.last_rsp_when, cycle + latency() + extra);
+  port.rsp.push_back(msg);
+}
+
+void Home::send_data(int core, int id, int state, const Line& data, uint64_t cycle) {
+  Port& port = ports[core];
+  for (int beat = 0; beat < 2; ++beat) {
+    OutMsg msg;
+    msg.id = id;
+    msg.state = state;
+    msg.beat = beat;
+    msg.data = data;
+    msg.when = port.last_rdat_when = std::max(port.last_rdat_when, cycle + (beat ? 0 : latency()));
+    port.rdat.push_back(msg);
+  }
+}
+
+void Home::send_snoop(int core, int opcode, uint64_t line, int key, uint64_t cycle) {
+  Port& port = ports[core];
+  int sid = -1;
+  int start = static_cast<int>(rng.below(256));
+  for (int i = 0; i < 256; ++i) {
+    int candidate = (start + i) & 255;
+    if (!port.snoop_busy[candidate]) {
+      sid = candidate;
+      break;
+    }
+  }
+  if (sid < 0) {
+    harness->fail("home: no free snoop id");
+    return;
+  }
+  port.snoop_busy[sid] = true;
+  SnoopRec record;
+  record.opcode = opcode;
+  record.line = line;
+  record.txn = key;
+  port.snoops[sid] = record;
+  OutMsg msg;
+  msg.opcode = opcode;
+  msg.id = sid;
+  msg.line = line;
+  msg.when = port.last_snp_when = std::max(port.last_snp_when, cycle + latency());
+  port.snp.push_back(msg);
+  txns[key].pending_snoops++;
+}
+
+void Home::write_memory(uint64_t line, const Line& data, int core, uint64_t cycle) {
+  Line& stored = mem(line);
+  harness->checker.on_home_write(line, stored, data, core, cycle);
+  stored = data;
+}
+
+void Home::release_filter(uint64_t line) {
+  LineDir& entry = dir[line];
+  if (!entry.in_filter) return;
+  auto& set = filter[static_cast<int>(line % static_cast<uint64_t>(config.filter_sets))];
+  set.erase(std::remove(set.begin(), set.end(), line), set.end());
+  entry.in_filter = false;
+}
+
+bool Home::reserve_filter(uint64_t line, uint64_t cycle) {
+  LineDir& entry = dir[line];
+  if (entry.in_filter) return true;
+  auto& set = filter[static_cast<int>(line % static_cast<uint64_t>(config.filter_sets))];
+  if (static_cast<int>(set.size()) < config.filter_ways) {
+    set.push_back(line);
+    entry.in_filter = true;
+    return true;
+  }
+
+  // back-invalidate an idle line of the set, one at a time
+  std::vector<uint64_t> idle;
+  for (uint64_t other : set) {
+    LineDir& other_entry = dir[other];
+    if (other_entry.active >= 0) {
+      if (txns[other_entry.active].type == HomeTxn::Type::Evict) return false;
+      continue;
+    }
+    if (other_entry.waiting.empty()) idle.push_back(other);
+  }
+  if (idle.empty()) return false;
+  uint64_t victim = idle[rng.below(idle.size())];
+  claims[victim] = line;
+  back_invalidations++;
+  harness->cover["back-invalidation"]++;
+  start_evict(victim, 1, dir[victim].holders, cycle);
+  return false;
+}
+
+int Home::start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle) {
+  int key = next_key++;
+  HomeTxn& txn = txns[key];
+  txn.type = HomeTxn::Type::Evict;
+  txn.line = line;
+  txn.key = key;
+  txn.evict_opcode = opcode;
+  txn.evict_targets = targets;
+  txn.arrive_cycle = cycle;
+  LineDir& entry = dir[line];
+  if (entry.active >= 0 || !entry.waiting.empty()) {
+    entry.waiting.push_back(key);
+    pending_lines.insert(line);
+    return key;
+  }
+  entry.active = key;
+  txn.started = true;
+  advance(txn, cycle);
+  return key;
+}
+
+void Home::try_start(uint64_t line, uint64_t cycle) {
+  LineDir& entry = dir[line];
+  if (entry.active >= 0 || entry.waiting.empty()) return;
+  HomeTxn& txn = txns[entry.waiting.front()];
+  bool needs_entry = txn.type != HomeTxn::Type::WriteBack && txn.type != HomeTxn::Type::Evict;
+  if (needs_entry && !reserve_filter(line, cycle)) return;
+  entry.waiting.pop_front();
+  entry.active = txn.key;
+  txn.started = true;
+  advance(txn, cycle);
+}
+
+void Home::advance(HomeTxn& txn, uint64_t cycle) {
+  LineDir& entry = dir[txn.line];
+  uint32_t bit = txn.core >= 0 ? (1u << txn.core) : 0;
+  if (!txn.snoops_sent) {
+    txn.snoops_sent = true;
+    if (txn.aborted) {
+      finish(txn, cycle);
+      return;
+    }
+    switch (txn.type) {
+      case HomeTxn::Type::ReadShared:
+        if (entry.owner == txn.core) entry.owner = -1;
+        entry.holders &= ~bit;
+        if (entry.owner >= 0) send_snoop(entry.owner, 0, txn.line, txn.key, cycle);
+        break;
+      case HomeTxn::Type::ReadUnique:
+      case HomeTxn::Type::Prefetch:
+        if (entry.owner == txn.core) entry.owner = -1;
+        entry.holders &= ~bit;
+        for (int c = 0; c < kCores; ++c)
+          if (entry.holders & (1u << c))
+            send_snoop(c, txn.type == HomeTxn::Type::Prefetch ? 2 : 1, txn.line, txn.key, cycle);
+        break;
+      case HomeTxn::Type::Upgrade:
+        txn.dataless = (entry.holders & bit) != 0;
+        for (int c = 0; c < kCores; ++c)
+          if (c != txn.core && (entry.holders & (1u << c))) send_snoop(c, 1, txn.line, txn.key, cycle);
+        break;
+      case HomeTxn::Type::WriteBack:
+        txn.waiting_data = true;
+        send_rsp(txn.core, 2, txn.id, cycle);
+        return;
+      case HomeTxn::Type::Evict:
+        for (int c = 0; c < kCores; ++c)
+          if ((txn.evict_targets & (1u << c)) && !ports[c].in_reset) send_snoop(c, txn.evict_opcode, txn.line, txn.key, cycle);
+        break;
+    }
+  }
+  if (txn.pending_snoops > 0) return;
+  if (txn.waiting_ack || txn.waiting_data) return;
+  if (txn.aborted) {
+    finish(txn, cycle);
+    return;
+  }
+
+  // snoops answered, grant
+  Line& data = mem(txn.line);
+  switch (txn.type) {
+    case HomeTxn::Type::ReadShared: {
+      bool alone = (entry.holders & ~bit) == 0;
+      bool exclusive = alone && !rng.chance(config.grant_shared_rate);
+      send_data(txn.core, txn.id, exclusive ? 1 : 0, data, cycle);
+      if (exclusive) {
+        entry.owner = txn.core;
+        entry.holders = bit;
+      } else {
+        entry.holders |= bit;
+      }
+      txn.waiting_ack = true;
+      harness->cover[exclusive ? "grant E to ReadShared" : "grant S to ReadShared"]++;
+      break;
+    }
+    case HomeTxn::Type::Prefetch:
+      if (txn.nacked) {
+        send_rsp(txn.core, 1, txn.id, cycle);
+        nacks_forwarded++;
+        harness->cover["prefetch nacked"]++;
+        finish(txn, cycle);
+        return;
+      }
+      [[fallthrough]];
+    case HomeTxn::Type::ReadUnique:
+      send_data(txn.core, txn.id, 1, data, cycle);
+      entry.owner = txn.core;
+      entry.holders = bit;
+      txn.waiting_ack = true;
+      break;
+    case HomeTxn::Type::Upgrade:
+      if (txn.dataless && (entry.holders & bit)) {
+        send_rsp(txn.core, 0, txn.id, cycle, config.upgrade_extra_delay);
+        harness->cover["upgrade dataless"]++;
+      } else {
+        send_data(txn.core, txn.id, 1, data, cycle);
+        upgrades_with_data++;
+        harness->cover["upgrade answered with data"]++;
+      }
+      entry.owner = txn.core;
+      entry.holders = bit;
+      txn.waiting_ack = true;
+      break;
+    case HomeTxn::Type::WriteBack:
+      break;
+    case HomeTxn::Type::Evict: {
+      // the freed entry goes to the request that asked for it, so it cannot be starved
+      auto claim = claims.find(txn.line);
+      if (entry.holders == 0 && (entry.waiting.empty() || claim != claims.end())) {
+        release_filter(txn.line);
+        if (claim != claims.end()) {
+          uint64_t claimant = claim->second;
+          LineDir& claimant_entry = dir[claimant];
+          if (!claimant_entry.in_filter) {
+            filter[static_cast<int>(claimant % static_cast<uint64_t>(config.filter_sets))].push_back(claimant);
+            claimant_entry.in_filter = true;
+          }
+        }
+      }
+      if (claim != claims.end()) claims.erase(claim);
+      finish(txn, cycle);
+      return;
+    }
+  }
+}
+
+void Home::finish(HomeTxn& txn, uint64_t cycle) {
+  uint64_t line = txn.line;
+  LineDir& entry = dir[line];
+  if (entry.active == txn.key) entry.active = -1;
+  completed_txns++;
+  if (harness->collecting) harness->progress();
+  txns.erase(txn.key);
+  if (!entry.waiting.empty()) pending_lines.insert(line);
+  else if (entry.holders == 0) release_filter(line);
+  (void)cycle;
+}
+
+void Home::snoop_done(int core, int sid, uint64_t cycle) {
+  Port& port = ports[core];
+  SnoopRec snoop = port.snoops[sid];
+  port.snoops.erase(sid);
+  port.snoop_busy[sid] = false;
+  auto it = txns.find(snoop.txn);
+  LineDir& entry = dir[snoop.line];
+  uint32_t bit = 1u << core;
+  if (snoop.resp_opcode == 1) {
+    if (entry.owner != core)
+      harness->fail(who(core) + "dirty snoop data for line " + hex(snoop.line) + " that the block was not granted");
+    write_memory(snoop.line, snoop.data, core, cycle);
+  }
+  if (snoop.resp_opcode == 2) {
+    if (it != txns.end()) it->second.nacked = true;
+    harness->cover["snoop nacked"]++;
+  } else if (snoop.resp_state == 0) {
+    entry.holders &= ~bit;
+    if (entry.owner == core) entry.owner = -1;
+  } else {
+    entry.holders |= bit;
+    if (entry.owner == core) entry.owner = -1;
+  }
+  if (it == txns.end()) return;
+  it->second.pending_snoops--;
+  advance(it->second, cycle);
+}
+
+void Home::deliver(int core, InMsg& msg, uint64_t cycle) {
+  Port& port = ports[core];
+  if (msg.channel == kReq) {
+    int key = next_key++;
+    HomeTxn& txn = txns[key];
+    static const HomeTxn::Type types[5] = {HomeTxn::Type::ReadShared, HomeTxn::Type::ReadUnique, HomeTxn::Type::Upgrade,
+                                           HomeTxn::Type::Prefetch, HomeTxn::Type::WriteBack};
+    txn.type = types[std::min(msg.opcode, 4)];
+    txn.core = core;
+    txn.id = msg.id;
+    txn.line = msg.line;
+    txn.key = key;
+    txn.arrive_cycle = cycle;
+    LineDir& entry = dir[msg.line];
+    if (entry.active >= 0) requests_waited++;
+    entry.waiting.push_back(key);
+    pending_lines.insert(msg.line);
+    return;
+  }
+  if (msg.channel == kSrsp) {
+    if (msg.opcode == 3) {
+      for (auto& entry : txns) {
+        HomeTxn& txn = entry.second;
+        if (txn.core == core && txn.id == msg.id && txn.waiting_ack) {
+          finish(txn, cycle);
+          return;
+        }
+      }
+      harness->fail(who(core) + "CompAck reached the home with no grant waiting, id " + std::to_string(msg.id));
+      return;
+    }
+    auto it = port.snoops.find(msg.id);
+    if (it == port.snoops.end()) return;
+    it->second.resp_opcode = msg.opcode;
+    it->second.resp_state = msg.state;
+    if (msg.opcode != 1 || it->second.beats == 2) snoop_done(core, msg.id, cycle);
+    return;
+  }
+  if (msg.kind == 0) {
+    auto it = port.snoops.find(msg.id);
+    if (it == port.snoops.end()) return;
+    it->second.data = msg.data;
+    it->second.beats = 2;
+    if (it->second.resp_opcode == 1) snoop_done(core, msg.id, cycle);
+    return;
+  }
+  for (auto& entry : txns) {
+    HomeTxn& txn = entry.second;
+    if (txn.core != core || txn.id != msg.id || !txn.waiting_data) continue;
+    if (msg.cancel) {
+      cancelled_writebacks++;
+    } else {
+      LineDir& line_entry = dir[txn.line];
+      if (line_entry.owner != core && mem(txn.line) != msg.data)
+        harness->fail(who(core) + "write-back of line " + hex(txn.line) + " that the block did not own");
+      write_memory(txn.line, msg.data, core, cycle);
+      line_entry.holders &= ~(1u << core);
+      if (line_entry.owner == core) line_entry.owner = -1;
+    }
+    txn.waiting_data = false;
+    finish(txn, cycle);
+    return;
+  }
+  harness->fail(who(core) + "write-back data reached the home with no write-back waiting");
+}
+
+void Home::step(uint64_t cycle) {
+  for (int core = 0; core < kCores; ++core) {
+    Port& port = ports[core];
+    while (!port.inbound.empty() && port.inbound.front().when <= cycle) {
+      InMsg msg = port.inbound.front();
+      port.inbound.pop_front();
+      deliver(core, msg, cycle);
+    }
+  }
+
+  std::vector<uint64_t> lines(pending_lines.begin(), pending_lines.end());
+  pending_lines.clear();
+  for (uint64_t line : lines) {
+    try_start(line, cycle);
+    if (!dir[line].waiting.empty()) pending_lines.insert(line);
+  }
+
+  // home-originated snoops
+  if (!config.snoop_lines.empty()) {
+    if (config.snoop_storm) {
+      int core = config.storm_core;
+      if (ports[core].snp.size() < 2 && !ports[core].in_reset) {
+        uint64_t line = config.snoop_lines[rng.below(config.snoop_lines.size())];
+        if (dir[line].active < 0 && dir[line].waiting.empty()) start_evict(line, rng.chance(0.5) ? 0 : 1, 1u << core, cycle);
+      }
+    } else if (config.snoop_rate > 0.0 && rng.chance(config.snoop_rate)) {
+      uint64_t line = config.snoop_lines[rng.below(config.snoop_lines.size())];
+      LineDir& entry = dir[line];
+      if (entry.active < 0 && entry.waiting.empty() && entry.holders)
+        start_evict(line, rng.chance(0.4) ? 0 : 1, entry.holders, cycle);
+    }
+  }
+}
+
+void Home::drive(int core, Vhsb_top* top, uint64_t cycle) {
+  Port& port = ports[core];
+  if (port.in_reset) {
+    top->m_rsp_valid = 0;
+    top->m_rdat_valid = 0;
+    top->m_snp_valid = 0;
+    top->m_req_ready = 0;
+    top->m_srsp_ready = 0;
+    top->m_wdat_ready = 0;
+    return;
+  }
+  bool force = port.force_valid;
+  port.force_valid = false;
+  if (!port.rsp_valid && !port.rsp.empty() && port.rsp.front().when <= cycle + 1 && (force || !rng.chance(config.valid_gap)))
+    port.rsp_valid = true;
+  if (!port.rdat_valid && !port.rdat.empty() && port.rdat.front().when <= cycle + 1 &&
+      (force || !rng.chance(config.valid_gap)))
+    port.rdat_valid = true;
+  if (!port.snp_valid && !port.snp.empty() && port.snp.front().when <= cycle + 1 &&
+      (force || config.snoop_storm || !rng.chance(config.valid_gap)))
+    port.snp_valid = true;
+
+  top->m_rsp_valid = port.rsp_valid;
+  if (port.rsp_valid) {
+    top->m_rsp_opcode = static_cast<uint8_t>(port.rsp.front().opcode);
+    top->m_rsp_id = static_cast<uint8_t>(port.rsp.front().id);
+  }
+  top->m_rdat_valid = port.rdat_valid;
+  if (port.rdat_valid) {
+    OutMsg& msg = port.rdat.front();
+    top->m_rdat_id = static_cast<uint8_t>(msg.id);
+    top->m_rdat_state = static_cast<uint8_t>(msg.state);
+    top->m_rdat_last = static_cast<uint8_t>(msg.beat);
+    set_beat(top->m_rdat_data, msg.data.data() + 32 * msg.beat);
+  }
+  top->m_snp_valid = port.snp_valid;
+  if (port.snp_valid) {
+    OutMsg& msg = port.snp.front();
+    top->m_snp_opcode = static_cast<uint8_t>(msg.opcode);
+    set_field(top->m_snp_id, 0, kSnoopIdBits, static_cast<uint64_t>(msg.id));
+    top->m_snp_line = msg.line;
+  }
+  port.req_ready = force || rng.chance(config.req_ready);
+  port.srsp_ready = force || config.snoop_storm || rng.chance(config.srsp_ready);
+  port.wdat_ready = force || config.snoop_storm || rng.chance(config.wdat_ready);
+  top->m_req_ready = port.req_ready;
+  top->m_srsp_ready = port.srsp_ready;
+  top->m_wdat_ready = port.wdat_ready;
+}
+
+void Home::block_reset(int core, uint64_t cycle) {
+  Port& port = ports[core];
+
+  // messages already accepted from the block are delivered first
+  while (!port.inbound.empty()) {
+    InMsg msg = port.inbound.front();
+    port.inbound.pop_front();
+    deliver(core, msg, cycle);
+  }
+  port.rsp.clear();
+  port.rdat.clear();
+  port.snp.clear();
+  port.rsp_valid = port.rdat_valid = port.snp_valid = false;
+  port.req_hold = port.srsp_hold = port.wdat_hold = false;
+  port.wdat_beat = 0;
+  port.txns.clear();
+  port.in_reset = true;
+
+  // unanswered snoops count as SnpResp I
+  std::vector<int> open;
+  for (auto& entry : port.snoops) open.push_back(entry.first);
+  for (int sid : open) {
+    SnoopRec& snoop = port.snoops[sid];
+    snoop.resp_opcode = 0;
+    snoop.resp_state = 0;
+    snoop_done(core, sid, cycle);
+  }
+
+  // requests of the block end without a response
+  std::vector<int> keys;
+  for (auto& entry : txns)
+    if (entry.second.core == core) keys.push_back(entry.first);
+  for (int key : keys) {
+    auto it = txns.find(key);
+    if (it == txns.end()) continue;
+    HomeTxn& txn = it->second;
+    LineDir& entry = dir[txn.line];
+    if (!txn.started) {
+      entry.waiting.erase(std::remove(entry.waiting.begin(), entry.waiting.end(), key), entry.waiting.end());
+      txns.erase(it);
+      continue;
+    }
+    txn.aborted = true;
+    txn.waiting_ack = false;
+    txn.waiting_data = false;
+    if (txn.pending_snoops == 0) finish(txn, cycle);
+  }
+
+  // the block holds nothing after reset
+  for (auto& entry : dir) {
+    entry.second.holders &= ~(1u << core);
+    if (entry.second.owner == core) entry.second.owner = -1;
+    if (entry.second.holders == 0 && entry.second.active < 0 && entry.second.waiting.empty()) release_filter(entry.first);
+    if (!entry.second.waiting.empty()) pending_lines.insert(entry.first);
+  }
+}
+
+void Home::home_reset(uint64_t cycle) {
+  for (int core = 0; core < kCores; ++core) block_reset(core, cycle);
+  txns.clear();
+  for (auto& entry : dir) {
+    entry.second.active = -1;
+    entry.second.waiting.clear();
+    entry.second.holders = 0;
+    entry.second.owner = -1;
+    entry.second.in_filter = false;
+  }
+  filter.clear();
+  claims.clear();
+  pending_lines.clear();
+}
+
+void Home::collect_all(uint64_t cycle) {
+  for (auto& entry : dir)
+    if (entry.second.holders) start_evict(entry.first, 1, entry.second.holders, cycle);
+}
+
+bool Home::quiet() const {
+  if (!txns.empty()) return false;
+  for (const Port& port : ports) {
+    if (!port.rsp.empty() || !port.rdat.empty() || !port.snp.empty() || !port.inbound.empty()) return false;
+    if (!port.snoops.empty()) return false;
+  }
+  return true;
+}
+
+std::string Home::describe() const {
+  std::ostringstream out;
+  out << "home: " << txns.size() << " transactions";
+  int shown = 0;
+  for (auto& entry : txns) {
+    const HomeTxn& txn = entry.second;
+    out << "; " << txn_name(txn.type) << " core " << txn.core << " id " << txn.id << " line " << hex(txn.line)
+        << (txn.started ? " started" : " waiting") << " snoops " << txn.pending_snoops
+        << (txn.waiting_ack ? " wait CompAck" : "") << (txn.waiting_data ? " wait data" : "");
+    if (++shown == 6) break;
+  }
+  for (int c = 0; c < kCores; ++c) {
+    const Port& port = ports[c];
+    out << "; port " << c << " snoops open " << port.snoops.size() << " queued rsp/rdat/snp " << port.rsp.size() << "/"
+        << port.rdat.size() << "/" << port.snp.size() << " block txns " << port.txns.size();
+  }
+  return out.str();
+}

@@ -1,0 +1,201 @@
+#include <fcntl.h>
+#include <signal.h>
+#include <sys/stat.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <iostream>
+#include <map>
+#include <sstream>
+
+#include "hsb_tb.h"
+
+namespace {
+
+struct Running {
+  pid_t pid;
+  int pipe_fd;
+  std::string name;
+  uint64_t seed;
+  std::chrono::steady_clock::time_point start;
+  std::string output;
+};
+
+std::string first_design_error(const std::string& log_path) {
+  std::ifstream in(log_path);
+  std::string line;
+  while (std::getline(in, line))
+    if (line.find("%Error") != std::string::npos || line.find("Assertion") != std::string::npos) return line;
+  return "";
+}
+
+// runs in the child, result line goes back through the pipe
+int run_child(const TestCase& test, const std::string& log_path, int fd) {
+  int log = open(log_path.c_str(), O_WRONLY | O_CREAT | O_TRUNC, 0644);
+  if (log >= 0) {
+    dup2(log, 1);
+    dup2(log, 2);
+    close(log);
+  }
+  TestConfig config = test.make();
+  Harness harness(config);
+  bool pass = harness.run();
+  std::string text;
+  for (const std::string& note : harness.notes) std::cout << note << "\n";
+  for (auto& entry : harness.cover) std::cout << "cover " << entry.first << ": " << entry.second << "\n";
+  for (Core& core : harness.cores) {
+    std::cout << "core " << core.id << " loads " << core.counters.loads << " stores " << core.counters.stores
+              << " fences " << core.counters.fences << " amos " << core.counters.amos << " flushes "
+              << core.counters.flushes << " (with commit " << core.counters.flush_with_commit << ") squashes "
+              << core.counters.squashes << " replays";
+    for (int r = 1; r < 8; ++r) std::cout << " " << core.counters.replay[r];
+    std::cout << "\n";
+  }
+  std::cout.flush();
+  if (pass) {
+    text = "PASS " + harness.notes.back();
+  } else {
+    std::string reason = harness.reason;
+    if (reason.find("design assertion") != std::string::npos) {
+      std::string line = first_design_error(log_path);
+      if (!line.empty()) reason += " (" + line + ")";
+    }
+    std::cout << "FAIL " << reason << "\n";
+    std::cout.flush();
+    text = "FAIL " + reason;
+  }
+  if (write(fd, text.data(), text.size()) < 0) return 2;
+  close(fd);
+  return pass ? 0 : 1;
+}
+
+std::map<std::string, std::string> read_known(const std::string& path) {
+  std::map<std::string, std::string> known;
+  if (path.empty()) return known;
+  std::ifstream in(path);
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string name;
+    fields >> name;
+    std::string reason;
+    std::getline(fields, reason);
+    size_t start = reason.find_first_not_of(" \t");
+    reason = start == std::string::npos ? "" : reason.substr(start);
+    if (!name.empty() && !reason.empty()) known[name] = reason;
+  }
+  return known;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<std::string> names;
+  int jobs = 1;
+  int timeout = 900;
+  std::string log_dir = ".";
+  std::string known_path;
+  bool list = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--jobs" && i + 1 < argc) jobs = std::max(1, std::atoi(argv[++i]));
+    else if (arg == "--log" && i + 1 < argc) log_dir = argv[++i];
+    else if (arg == "--known" && i + 1 < argc) known_path = argv[++i];
+    else if (arg == "--timeout" && i + 1 < argc) timeout = std::atoi(argv[++i]);
+    else if (arg == "--list") list = true;
+    else if (arg.rfind("+", 0) == 0) continue;
+    else names.push_back(arg);
+  }
+  Verilated::commandArgs(argc, argv);
+
+  std::vector<TestCase> tests;
+  for (TestCase& test : all_tests())
+    if (names.empty() || std::find(names.begin(), names.end(), test.name) != names.end()) tests.push_back(test);
+  if (list) {
+    for (TestCase& test : tests) std::cout << test.name << " " << test.seed << "\n";
+    return 0;
+  }
+  if (tests.empty()) {
+    std::cout << "no test matches\n0 passed, 1 failed\n";
+    return 1;
+  }
+  mkdir(log_dir.c_str(), 0755);
+  auto known = read_known(known_path);
+
+  int passed = 0;
+  int failed = 0;
+  int known_failed = 0;
+  size_t next = 0;
+  std::vector<Running> running;
+  auto report = [&](const Running& run, const std::string& result) {
+    bool pass = result.rfind("PASS", 0) == 0;
+    std::string detail = result.size() > 5 ? result.substr(5) : "no result (crashed)";
+    if (pass) {
+      passed++;
+      std::cout << "PASS " << run.name << " (seed " << run.seed << "): " << detail << std::endl;
+    } else if (known.count(run.name)) {
+      known_failed++;
+      std::cout << "KNOWN " << run.name << " (seed " << run.seed << "): " << detail << " [known: " << known[run.name] << "]"
+                << std::endl;
+    } else {
+      failed++;
+      std::cout << "FAIL " << run.name << " (seed " << run.seed << "): " << detail << std::endl;
+    }
+  };
+  while (next < tests.size() || !running.empty()) {
+    while (next < tests.size() && static_cast<int>(running.size()) < jobs) {
+      const TestCase& test = tests[next++];
+      int fds[2];
+      if (pipe(fds) != 0) return 2;
+      std::string log_path = log_dir + "/" + test.name + ".log";
+      std::cout.flush();
+      pid_t pid = fork();
+      if (pid == 0) {
+        close(fds[0]);
+        _exit(run_child(test, log_path, fds[1]));
+      }
+      close(fds[1]);
+      fcntl(fds[0], F_SETFL, O_NONBLOCK);
+      running.push_back({pid, fds[0], test.name, test.seed, std::chrono::steady_clock::now(), ""});
+    }
+    for (size_t i = 0; i < running.size();) {
+      Running& run = running[i];
+      char buffer[4096];
+      ssize_t got;
+      while ((got = read(run.pipe_fd, buffer, sizeof buffer)) > 0) run.output.append(buffer, static_cast<size_t>(got));
+      int status = 0;
+      pid_t done = waitpid(run.pid, &status, WNOHANG);
+      double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - run.start).count();
+      if (done == 0 && seconds > timeout) {
+        kill(run.pid, SIGKILL);
+        waitpid(run.pid, &status, 0);
+        close(run.pipe_fd);
+        report(run, "FAIL timeout after " + std::to_string(timeout) + " s");
+        running.erase(running.begin() + static_cast<long>(i));
+        continue;
+      }
+      if (done == run.pid) {
+        while ((got = read(run.pipe_fd, buffer, sizeof buffer)) > 0) run.output.append(buffer, static_cast<size_t>(got));
+        close(run.pipe_fd);
+        std::string result = run.output;
+        if (result.empty())
+          result = "FAIL crashed (" + std::string(WIFSIGNALED(status) ? strsignal(WTERMSIG(status)) : "exit") +
+                   "), see " + log_dir + "/" + run.name + ".log";
+        report(run, result);
+        running.erase(running.begin() + static_cast<long>(i));
+        continue;
+      }
+      ++i;
+    }
+    usleep(20000);
+  }
+  if (known_failed) std::cout << known_failed << " known failures" << std::endl;
+  std::cout << passed << " passed, " << failed << " failed" << std::endl;
+  return failed ? 1 : 0;
+}
