@@ -18,7 +18,15 @@ G_sb_small := -GSB_ENTRIES=16 -GCOMMIT_WIDTH=1 -GLOAD_PORTS=1 -GGROUP_LINES=8
 G_grp_large :=
 G_grp_small := -GSB_ENTRIES=16 -GL1_SETS=64 -GGROUP_LINES=8
 
-# build parameters seen by the c++ testbenches
+# build parameters seen by the top-level testbench
+T_large :=
+T_small := -CFLAGS -DHSB_SMALL_BUILD
+
+D_sb_large :=
+D_sb_small := -CFLAGS -DSB_ENTRIES=16 -CFLAGS -DCOMMIT_WIDTH=1 -CFLAGS -DLOAD_PORTS=1 \
+	-CFLAGS -DGROUP_LINES=8
+
+# build parameters seen by the unit testbenches
 D_large :=
 D_small := -CFLAGS -DTB_SQ_ENTRIES=32 -CFLAGS -DTB_SB_ENTRIES=16 -CFLAGS -DTB_LOAD_PORTS=1 \
 	-CFLAGS -DTB_COMMIT_WIDTH=1 -CFLAGS -DTB_L1_SETS=64 -CFLAGS -DTB_MSHRS=8 \
@@ -26,8 +34,8 @@ D_small := -CFLAGS -DTB_SQ_ENTRIES=32 -CFLAGS -DTB_SB_ENTRIES=16 -CFLAGS -DTB_LO
 
 VERILATOR := verilator
 VFLAGS := -Wall -Irtl rtl/lint.vlt
-VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -O2 -Wno-fatal -Irtl \
-	-CFLAGS "-O2 -std=c++17"
+VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
+	-CFLAGS -O1 -CFLAGS -std=c++17
 
 .PHONY: all lint elab test model clean
 
@@ -58,24 +66,26 @@ elab-%:
 
 UNIT_TESTS := sb grp
 UNIT_BINS := $(foreach u,$(UNIT_TESTS),$(foreach b,$(BUILDS),$(BUILD)/$(u)-$(b)/tb_$(u)))
-TOP_BINS := $(foreach b,$(BUILDS),$(BUILD)/top-$(b)/tb_top)
+TOP_BINS := $(foreach b,$(BUILDS),$(BUILD)/top-$(b)/hsb_tb)
+TOP_RUN = $(BUILD)/top-$(1)/hsb_tb +verilator+rand+reset+2 --jobs $(JOBS) \
+	--known dv/tests/cases/known_failures.txt --log $(BUILD)/top-$(1)/logs
 
 test: $(UNIT_BINS) $(TOP_BINS)
-	$(PYTHON) dv/run_tests.py $(UNIT_BINS) $(TOP_BINS)
+	$(PYTHON) dv/run_tests.py $(UNIT_BINS) $(foreach b,$(BUILDS),"$(call TOP_RUN,$(b))")
 
 $(BUILD)/sb-%/tb_sb: rtl/*.v rtl/*.vh dv/unit/sb/* dv/checkers/hsb_sb_checker.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_sb $(G_sb_$*) $(D_$*) -Mdir $(BUILD)/sb-$* -o tb_sb \
+	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_sb $(G_sb_$*) $(D_sb_$*) -Mdir $(@D) -o tb_sb \
 		rtl/hsb_sb*.v dv/checkers/hsb_sb_checker.sv $(wildcard dv/unit/sb/*.cpp)
 
 $(BUILD)/grp-%/tb_grp: rtl/*.v rtl/*.vh dv/unit/grp/* dv/checkers/hsb_grp_checker.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_grp $(G_grp_$*) $(D_$*) -Mdir $(BUILD)/grp-$* -o tb_grp \
+	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_grp $(G_grp_$*) $(D_$*) -Mdir $(@D) -o tb_grp \
 		rtl/hsb_grp*.v dv/checkers/hsb_grp_checker.sv $(wildcard dv/unit/grp/*.cpp)
 
-$(BUILD)/top-%/tb_top: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
+$(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(D_$*) -Mdir $(BUILD)/top-$* -o tb_top \
+	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(T_$*) -Mdir $(@D) -o hsb_tb \
 		--x-assign unique --x-initial unique \
 		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
 

@@ -332,7 +332,8 @@ bind hsb_l1 hsb_l1_checker #(
     .clk                    (clk),
     .rst                    (rst),
     .cfg_way_enable         (cfg_way_enable),
-    .rank_bits              (4'($clog2(L1_SETS * L1_WAYS))),
+    // modulus of the enclosing block, which hsb_l1 itself never sees
+    .rank_bits              (hsb_top.cfg_rank_bits),
     .snp_l1_valid           (snp_l1_valid),
     .snp_l1_replay          (snp_l1_replay),
     .snp_l1_opcode          (snp_l1_opcode),
