@@ -1,4 +1,5 @@
 import re
+import shlex
 import subprocess
 import sys
 
@@ -7,7 +8,7 @@ SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
 
 def run(binary):
     try:
-        proc = subprocess.run([binary], capture_output=True, text=True, timeout=1800)
+        proc = subprocess.run(shlex.split(binary), capture_output=True, text=True, timeout=1800)
     except (OSError, subprocess.TimeoutExpired) as error:
         print(f"{binary}: did not run ({error})")
         return 0, 1
