@@ -207,7 +207,8 @@ unretired instruction and may perform; the core retires it only after
 
 ``s_flush_valid`` with ``s_flush_index`` frees the named entry and every
 younger entry. All of them must be uncommitted. Commits in the same cycle
-apply to older entries and are applied first.
+apply to older entries and are applied first. An allocation in the same
+cycle as a flush is younger than the flushed entry and is freed with it.
 
 Fence and AMO completion
 ~~~~~~~~~~~~~~~~~~~~~~~~

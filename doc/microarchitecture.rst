@@ -158,7 +158,11 @@ bulk writes, then the load ports (port 0 first).
 ``l1_notice_valid`` with ``l1_notice_line`` is raised in the cycle in which an
 operation invalidates or evicts a line, or decides that a fill will not
 allocate. ``hsb_fwd`` replays with reason 7 every load to that line that is
-anywhere between its S0 and its response in that cycle. This keeps the
+between its S0 and the cycle before its response leaves its output registers.
+A notice in the response cycle itself does not count, because ``hsb_snp``
+registers the notice onto ``s_notice_*`` and the core therefore sees the
+response first. A load that is served by stores or replays for reasons 1 to
+4 ignores ``l1_fwd_tag_grant``. This keeps the
 notice rule of the interface specification and covers a fill that reuses the
 way while a load is in flight.
 
