@@ -464,8 +464,10 @@ module hsb_mshr #(
   assign mshr_l1_fill_dataless = dataless_reg[fill_id_reg];
   assign mshr_l1_fill_pinned = fill_ordered
       && (kind_reg[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_UPGRADE);
-  assign mshr_l1_fill_way = ord_way_reg;
-  assign mshr_l1_fill_slot = ord_slot_reg;
+  // way and slot belong to the reserved mshr only, and an ordered request may
+  // overwrite them while an ordinary fill waits for the pipeline
+  assign mshr_l1_fill_way = fill_ordered ? ord_way_reg : {WAY_BITS{1'b0}};
+  assign mshr_l1_fill_slot = fill_ordered ? ord_slot_reg : {SLOT_BITS{1'b0}};
   assign mshr_l1_fill_wb_index = wb_index_reg[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
   assign mshr_l1_fill_data = data_reg[fill_id_reg*512+:512];
 
@@ -680,6 +682,8 @@ module hsb_mshr #(
   wire                     send_cancel;
   wire [            511:0] send_data;
   wire                     send_done;
+  wire                     wb_end;
+  wire [SNOOP_ID_BITS-1:0] wb_end_id;
 
   hsb_mshr_wb #(
       .MSHRS        (MSHRS),
@@ -721,7 +725,9 @@ module hsb_mshr #(
       .send_id          (send_id),
       .send_cancel      (send_cancel),
       .send_data        (send_data),
-      .send_done        (send_done)
+      .send_done        (send_done),
+      .end_valid        (wb_end),
+      .end_id           (wb_end_id)
   );
 
   assign mshr_wb_valid = wb_active;
@@ -748,6 +754,8 @@ module hsb_mshr #(
       .wb_cancel    (send_cancel),
       .wb_data      (send_data),
       .wb_done      (send_done),
+      .wb_end       (wb_end),
+      .wb_end_id    (wb_end_id),
       .high         (mshr_snp_obq_high),
       .m_wdat_valid (m_wdat_valid),
       .m_wdat_ready (m_wdat_ready),

@@ -18,6 +18,8 @@ module hsb_mshr_obq #(
     input  wire                     wb_cancel,
     input  wire [            511:0] wb_data,
     output reg                      wb_done,
+    output wire                     wb_end,
+    output wire [SNOOP_ID_BITS-1:0] wb_end_id,
     output wire                     high,
     output wire                     m_wdat_valid,
     input  wire                     m_wdat_ready,
@@ -180,11 +182,16 @@ module hsb_mshr_obq #(
     end
   endgenerate
 
-  assign m_wdat_valid  = out_valid_reg;
-  assign m_wdat_kind   = out_kind_reg;
-  assign m_wdat_id     = out_id_reg;
+  // last write-back beat accepted
+  assign wb_end = out_valid_reg && m_wdat_ready && (out_kind_reg == `HSB_WDAT_WRITE_BACK)
+      && out_last_reg;
+  assign wb_end_id = out_id_reg;
+
+  assign m_wdat_valid = out_valid_reg;
+  assign m_wdat_kind = out_kind_reg;
+  assign m_wdat_id = out_id_reg;
   assign m_wdat_cancel = out_cancel_reg;
-  assign m_wdat_last   = out_last_reg;
-  assign m_wdat_data   = out_data_reg;
+  assign m_wdat_last = out_last_reg;
+  assign m_wdat_data = out_data_reg;
 
 endmodule

@@ -40,7 +40,9 @@ module hsb_mshr_wb #(
     output wire [     SNOOP_ID_BITS-1:0] send_id,
     output wire                          send_cancel,
     output wire [                 511:0] send_data,
-    input  wire                          send_done
+    input  wire                          send_done,
+    input  wire                          end_valid,
+    input  wire [     SNOOP_ID_BITS-1:0] end_id
 );
 
   localparam LINE_BITS = 42;
@@ -55,6 +57,7 @@ module hsb_mshr_wb #(
   localparam [STATE_BITS-1:0] ST_VICTIM = 3'd2;
   localparam [STATE_BITS-1:0] ST_WAIT_GO = 3'd3;
   localparam [STATE_BITS-1:0] ST_SEND = 3'd4;
+  localparam [STATE_BITS-1:0] ST_DRAIN = 3'd5;
 
   reg     [   WB_BUFFERS*STATE_BITS-1:0] state_reg;
   reg     [    WB_BUFFERS*LINE_BITS-1:0] line_reg;
@@ -139,9 +142,12 @@ module hsb_mshr_wb #(
       wire data_in = victim_data_valid && (victim_data_index == INDEX);
       wire take = take_valid && (take_index == INDEX);
       wire sent = sending_reg && send_done && (sending_index_reg == INDEX);
+      wire ended = end_valid
+          && (end_id == ID_BASE + {{(SNOOP_ID_BITS - INDEX_BITS) {1'b0}}, INDEX});
 
       assign buffer_free[k] = state == ST_FREE;
-      assign buffer_active[k] = (state == ST_VICTIM) || (state == ST_WAIT_GO) || (state == ST_SEND);
+      assign buffer_active[k] = (state == ST_VICTIM) || (state == ST_WAIT_GO) || (state == ST_SEND)
+          || (state == ST_DRAIN);
       assign buffer_request[k] = state == ST_VICTIM;
       assign buffer_wait_go[k] = state == ST_WAIT_GO;
       assign buffer_line[k*LINE_BITS+:LINE_BITS] = line_reg[k*LINE_BITS+:LINE_BITS];
@@ -178,6 +184,11 @@ module hsb_mshr_wb #(
             end
             ST_SEND: begin
               if (sent) begin
+                state_reg[k*STATE_BITS+:STATE_BITS] <= ST_DRAIN;
+              end
+            end
+            ST_DRAIN: begin
+              if (ended) begin
                 state_reg[k*STATE_BITS+:STATE_BITS] <= ST_FREE;
               end
             end

@@ -2,7 +2,9 @@
 
 module hsb_mshr_checker #(
     parameter LOAD_PORTS    = 2,
+    parameter L1_WAYS       = 8,
     parameter MSHRS         = 16,
+    parameter GROUP_LINES   = 16,
     parameter WB_BUFFERS    = 8,
     parameter LOAD_ID_BITS  = 8,
     parameter TXN_ID_BITS   = 6,
@@ -38,6 +40,14 @@ module hsb_mshr_checker #(
     input logic                               l1_mshr_fill_ready,
     input logic [          $clog2(MSHRS)-1:0] mshr_l1_fill_id,
     input logic [                       41:0] mshr_l1_fill_line,
+    input logic                               mshr_l1_fill_state,
+    input logic                               mshr_l1_fill_lock,
+    input logic                               mshr_l1_fill_dataless,
+    input logic                               mshr_l1_fill_pinned,
+    input logic [        $clog2(L1_WAYS)-1:0] mshr_l1_fill_way,
+    input logic [    $clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
+    input logic [     $clog2(WB_BUFFERS)-1:0] mshr_l1_fill_wb_index,
+    input logic [                      511:0] mshr_l1_fill_data,
     input logic                               mshr_snp_ack_valid,
     input logic                               snp_mshr_ack_ready,
     input logic [            TXN_ID_BITS-1:0] mshr_snp_ack_id,
@@ -88,9 +98,18 @@ module hsb_mshr_checker #(
   ));
   a_fill_stable :
   assert property (mshr_l1_fill_valid && !l1_mshr_fill_ready |=> mshr_l1_fill_valid && $stable(
-      mshr_l1_fill_id
-  ) && $stable(
-      mshr_l1_fill_line
+      {
+        mshr_l1_fill_id,
+        mshr_l1_fill_line,
+        mshr_l1_fill_state,
+        mshr_l1_fill_lock,
+        mshr_l1_fill_dataless,
+        mshr_l1_fill_pinned,
+        mshr_l1_fill_way,
+        mshr_l1_fill_slot,
+        mshr_l1_fill_wb_index,
+        mshr_l1_fill_data
+      }
   ));
   a_ack_stable :
   assert property (mshr_snp_ack_valid && !snp_mshr_ack_ready |=> mshr_snp_ack_valid && $stable(
@@ -141,6 +160,7 @@ module hsb_mshr_checker #(
   // write-back data only after the go-ahead
   logic [WB_BUFFERS-1:0] go_seen;
   logic [WB_BUFFERS-1:0] wb_sent;
+  logic [WB_BUFFERS*42-1:0] wb_sent_line;
   localparam WB_BITS = $clog2(WB_BUFFERS);
   wire [WB_BITS-1:0] wdat_buffer = WB_BITS'(32'(m_wdat_id) - MSHRS);
   wire [WB_BITS-1:0] rsp_buffer = WB_BITS'(32'(m_rsp_id) - MSHRS);
@@ -153,6 +173,7 @@ module hsb_mshr_checker #(
     end else begin
       if (m_req_valid && m_req_ready && (m_req_opcode == `HSB_REQ_WRITE_BACK)) begin
         wb_sent[req_buffer] <= 1'b1;
+        wb_sent_line[req_buffer*42+:42] <= m_req_line;
       end
       if (m_rsp_valid && m_rsp_ready && (m_rsp_opcode == `HSB_RSP_WB_GO)
           && (32'(m_rsp_id) >= MSHRS) && (32'(m_rsp_id) < TRACKED) && wb_sent[rsp_buffer]) begin
@@ -179,6 +200,25 @@ module hsb_mshr_checker #(
   ) && $stable(
       m_wdat_id
   ));
+
+  // write-back line busy until its last beat
+  logic wb_line_open;
+  always_comb begin
+    wb_line_open = 1'b0;
+    for (int b = 0; b < WB_BUFFERS; b++) begin
+      wb_line_open = wb_line_open || (wb_sent[b] && (wb_sent_line[b*42+:42] == m_req_line));
+    end
+  end
+
+  for (genvar b = 0; b < WB_BUFFERS; b++) begin : g_wb_open
+    a_wb_busy_until_end :
+    assert property (wb_sent[b] |-> wb_active[b] && (wb_line[b*42+:42] == wb_sent_line[b*42+:42]));
+  end
+
+  a_wb_line_alone :
+  assert property (m_req_valid |-> !wb_line_open);
+  a_ordered_after_wb_end :
+  assert property (m_req_valid && (32'(m_req_id) == ORDERED) |-> !wb_sent[WB_RESERVED]);
 
   // every accepted load answered exactly once
   logic [2**LOAD_ID_BITS-1:0] waiting;
@@ -235,55 +275,65 @@ endmodule
 
 bind hsb_mshr hsb_mshr_checker #(
     .LOAD_PORTS   (LOAD_PORTS),
+    .L1_WAYS      (L1_WAYS),
     .MSHRS        (MSHRS),
+    .GROUP_LINES  (GROUP_LINES),
     .WB_BUFFERS   (WB_BUFFERS),
     .LOAD_ID_BITS (LOAD_ID_BITS),
     .TXN_ID_BITS  (TXN_ID_BITS),
     .SNOOP_ID_BITS(SNOOP_ID_BITS),
     .OBQ_LINES    (OBQ_LINES)
 ) u_checker (
-    .clk               (clk),
-    .rst               (rst),
-    .fwd_mshr_valid    (fwd_mshr_valid),
-    .fwd_mshr_id       (fwd_mshr_id),
-    .mshr_fwd_accept   (mshr_fwd_accept),
-    .s_mret_valid      (s_mret_valid),
-    .s_mret_id         (s_mret_id),
-    .s_mret_reason     (s_mret_reason),
-    .m_req_valid       (m_req_valid),
-    .m_req_ready       (m_req_ready),
-    .m_req_opcode      (m_req_opcode),
-    .m_req_id          (m_req_id),
-    .m_req_line        (m_req_line),
-    .m_rsp_valid       (m_rsp_valid),
-    .m_rsp_ready       (m_rsp_ready),
-    .m_rsp_opcode      (m_rsp_opcode),
-    .m_rsp_id          (m_rsp_id),
-    .m_rdat_ready      (m_rdat_ready),
-    .m_wdat_valid      (m_wdat_valid),
-    .m_wdat_ready      (m_wdat_ready),
-    .m_wdat_kind       (m_wdat_kind),
-    .m_wdat_id         (m_wdat_id),
-    .m_wdat_cancel     (m_wdat_cancel),
-    .m_wdat_last       (m_wdat_last),
-    .m_wdat_data       (m_wdat_data),
-    .mshr_l1_fill_valid(mshr_l1_fill_valid),
-    .l1_mshr_fill_ready(l1_mshr_fill_ready),
-    .mshr_l1_fill_id   (mshr_l1_fill_id),
-    .mshr_l1_fill_line (mshr_l1_fill_line),
-    .mshr_snp_ack_valid(mshr_snp_ack_valid),
-    .snp_mshr_ack_ready(snp_mshr_ack_ready),
-    .mshr_snp_ack_id   (mshr_snp_ack_id),
-    .entry_state       (state_reg),
-    .entry_kind        (kind_reg),
-    .entry_line        (line_reg),
-    .wb_free           (wb_free),
-    .wb_active         (wb_active),
-    .wb_line           (wb_line),
-    .ret_pick_valid    (u_ret.pick_valid),
-    .ret_stage_valid   (u_ret.pick_valid_reg),
-    .obq_count         (u_obq.count_reg),
-    .obq_push_a        (u_obq.push_a_valid),
-    .obq_push_b        (u_obq.push_b_valid),
-    .obq_pop           (u_obq.pop)
+    .clk                  (clk),
+    .rst                  (rst),
+    .fwd_mshr_valid       (fwd_mshr_valid),
+    .fwd_mshr_id          (fwd_mshr_id),
+    .mshr_fwd_accept      (mshr_fwd_accept),
+    .s_mret_valid         (s_mret_valid),
+    .s_mret_id            (s_mret_id),
+    .s_mret_reason        (s_mret_reason),
+    .m_req_valid          (m_req_valid),
+    .m_req_ready          (m_req_ready),
+    .m_req_opcode         (m_req_opcode),
+    .m_req_id             (m_req_id),
+    .m_req_line           (m_req_line),
+    .m_rsp_valid          (m_rsp_valid),
+    .m_rsp_ready          (m_rsp_ready),
+    .m_rsp_opcode         (m_rsp_opcode),
+    .m_rsp_id             (m_rsp_id),
+    .m_rdat_ready         (m_rdat_ready),
+    .m_wdat_valid         (m_wdat_valid),
+    .m_wdat_ready         (m_wdat_ready),
+    .m_wdat_kind          (m_wdat_kind),
+    .m_wdat_id            (m_wdat_id),
+    .m_wdat_cancel        (m_wdat_cancel),
+    .m_wdat_last          (m_wdat_last),
+    .m_wdat_data          (m_wdat_data),
+    .mshr_l1_fill_valid   (mshr_l1_fill_valid),
+    .l1_mshr_fill_ready   (l1_mshr_fill_ready),
+    .mshr_l1_fill_id      (mshr_l1_fill_id),
+    .mshr_l1_fill_line    (mshr_l1_fill_line),
+    .mshr_l1_fill_state   (mshr_l1_fill_state),
+    .mshr_l1_fill_lock    (mshr_l1_fill_lock),
+    .mshr_l1_fill_dataless(mshr_l1_fill_dataless),
+    .mshr_l1_fill_pinned  (mshr_l1_fill_pinned),
+    .mshr_l1_fill_way     (mshr_l1_fill_way),
+    .mshr_l1_fill_slot    (mshr_l1_fill_slot),
+    .mshr_l1_fill_wb_index(mshr_l1_fill_wb_index),
+    .mshr_l1_fill_data    (mshr_l1_fill_data),
+    .mshr_snp_ack_valid   (mshr_snp_ack_valid),
+    .snp_mshr_ack_ready   (snp_mshr_ack_ready),
+    .mshr_snp_ack_id      (mshr_snp_ack_id),
+    .entry_state          (state_reg),
+    .entry_kind           (kind_reg),
+    .entry_line           (line_reg),
+    .wb_free              (wb_free),
+    .wb_active            (wb_active),
+    .wb_line              (wb_line),
+    .ret_pick_valid       (u_ret.pick_valid),
+    .ret_stage_valid      (u_ret.pick_valid_reg),
+    .obq_count            (u_obq.count_reg),
+    .obq_push_a           (u_obq.push_a_valid),
+    .obq_push_b           (u_obq.push_b_valid),
+    .obq_pop              (u_obq.pop)
 );

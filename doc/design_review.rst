@@ -1,0 +1,182 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and worked concrete cases through it. A second review of the plan added
+the rows R1 to R6. Each row gives the failing case, its severity, the fix now
+in the design or the reason for none, and the test or run that covers it. Test
+names are those of the testbench (see the verification chapter); a row whose
+cover is not yet in the suite says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 28 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - Lines P and R share a rank. Stores P, Q, P form one tentative group;
+       R takes its own entry; a second store to Q merges into Q's entry. If
+       the rank check started at Q the joined group would hold P and R, and
+       two harts building mirror groups would park each other's snoops. Nine
+       lines of one set in one group would also leave a fill with no way.
+     - deadlock
+     - The joined group starts at the first entry of the merged entry's
+       tentative group, and the rank and line-count check covers that entry
+       through the tail.
+     - hsb_sb unit test ``dr1_rank_conflict``; rank invariant in the SB and
+       sequencer checkers; top-level ``dr1_rank_tie``
+   * - DR2
+     - A group holds every lock with a snoop parked on each line. After the
+       unlock the next group wins the pipeline before the replays, locks a
+       line, and a new snoop to it needs a slot that does not exist.
+     - deadlock, snoop latency
+     - A lock phase and an AMO start only with the parking buffer empty.
+     - top-level ``dr2_park_full``; parking-overflow assertion in the snoop
+       checker
+   * - DR3
+     - A lock op reads a line held in S, merges it, then fails. Another hart
+       writes the line before the Upgrade is granted with data; the stale
+       merged byte overwrites its store.
+     - data corruption
+     - Only the operation that sets the lock supplies merge data; data of a
+       failed lock is never sent.
+     - top-level ``dr3_merge_race``; final-memory check on every random run
+   * - DR4
+     - A line in S has an Upgrade outstanding; a load fill evicts it; the
+       dataless grant then has no data to upgrade.
+     - data corruption
+     - Prefetches always ask for data. An ordered Upgrade pins its way until
+       the grant, and replacement skips pinned ways.
+     - top-level ``dr4_upgrade_pin``; pinned-victim assertion in the L1
+       checker
+   * - DR5
+     - A load joins the MSHR of a prefetch that is then Nacked; the MSHR
+       closes without data and the load waits for ever.
+     - hang
+     - Every load waiting on a transaction that ends without data is
+       answered with a replay.
+     - top-level ``dr5_nack_replay``; cycle watchdog on every run
+   * - DR6
+     - Firmware lowers the modulus on one hart only, so two harts order the
+       same two lines oppositely. A hart reset alone would come up with the
+       larger modulus.
+     - deadlock
+     - Firmware sets the cap on every hart first. A block leaves reset in
+       narrow mode until firmware writes COMMIT.
+     - top-level ``dr6_firmware_cap`` and ``narrow_mode``; the way-disable
+       procedure is not built yet
+   * - DR7
+     - A block is reset while one of its snoops is parked; the home never
+       gets an answer and the other harts hang. Grants in flight arrive with
+       ids the block no longer knows.
+     - deadlock, data loss unspecified
+     - The specification defines block reset, what the L2 side closes on the
+       block's behalf, and that lost bytes are unknown until rewritten.
+     - top-level ``reset_all``, ``reset_one`` and ``dr7_reset_parked``, each
+       with an access in the first cycle after reset
+   * - DR8
+     - Firmware disables seven dirty ways at once; the walk needs more
+       outbound beats than the change budget allows.
+     - target missed
+     - A write that newly disables more than one way is refused.
+     - not built yet: every WAY_ENABLE write is refused in this release
+       (register test ``apb_errors``)
+   * - DR9
+     - The home sends a snoop every cycle; snoops take every maintenance slot
+       and either starve the walk or, if the walk gets slots, miss their
+       latency, and a walk step waiting inside the pipeline for a buffer
+       blocks the snoop that would free it.
+     - target missed, deadlock
+     - One fixed acceptance rule (three in four cycles, none above the
+       outbound-queue threshold); no operation waits inside the pipeline.
+     - top-level ``dr9_snoop_rate`` at the highest accepted snoop rate;
+       latency assertion in the snoop checker on every run; the walk part is
+       not built yet
+   * - DR10
+     - Harts share many lines; each lock phase misses line after line on the
+       one reserved MSHR and the drain takes too long.
+     - target missed
+     - After a failed lock the sequencer prefetches the remaining unowned
+       lines again on ordinary MSHRs; the reserved MSHR has its own
+       write-back buffer.
+     - top-level random runs with a shared pool; the drain-time figure
+       belongs to the reconfiguration test, not built yet
+   * - DR11
+     - Stores that each touch a different line need one lock and one write
+       apiece, so the drain runs at about one line a cycle.
+     - target definition
+     - None in the design; the throughput target is measured on copy, log
+       and spill streams and the distinct-line figure is reported beside it.
+     - throughput test, not built yet
+   * - DR12
+     - If commit meant retire for an AMO, the first AMO would wait for its
+       own retirement.
+     - specification gap
+     - For an AMO, commit means oldest unretired and allowed to perform; the
+       core retires it after the response.
+     - top-level ``dr12_amo_commit`` and ``amo_ops`` with younger loads and
+       stores waiting
+   * - DR13
+     - A drain timer below the line-fill time or a low watermark seals the
+       four-line stream too early and misses the write target.
+     - target missed
+     - Reset values of 64 cycles and three quarters of the SB.
+     - hsb_sb unit test ``four_line_stream``; top-level write-count test
+   * - DR14
+     - The small build's banks match no macro, and both builds exceed one
+       layout run.
+     - budget
+     - The RAM wrapper stacks two 64 x 256 macros; layout runs unit by unit.
+     - synthesis and layout, not run yet
+   * - R1
+     - The modulus counts the snoop filter's ways. Two harts each lock one
+       line of a two-way filter set and each need a third entry there; the
+       back-invalidation is parked at the other hart.
+     - deadlock
+     - The firmware cap is at most the filter's number of sets, so a group
+       holds at most one line per filter set.
+     - protocol model with filter evictions; top-level ``filter_set_cap``
+   * - R2
+     - Each hart's locked fill evicts a dirty line into its reserved
+       write-back buffer, then each requests the other's victim line; both
+       buffers wait on the other hart's completion and neither fill can
+       install.
+     - deadlock
+     - The reserved MSHR sends an ordered request only while the reserved
+       write-back buffer is free and keeps it for the fill until it
+       installs.
+     - protocol model with dirty victims; top-level ``wb_reserved_cross``
+   * - R3
+     - A load reads a line's tag, a snoop invalidates the line and its notice
+       goes out, then the load returns the old value after the notice and
+       escapes the load queue's squash.
+     - TSO violation
+     - Every load to a line whose notice is raised while the load is between
+       its tag read and its response is replayed; a non-allocating fill sends
+       its load data before its notice.
+     - top-level ``snoop_during_load``; notice assertion in the load
+       checker
+   * - R4
+     - A load younger than an AMO to the same address reads the L1 before the
+       AMO performs and keeps the old value.
+     - wrong load value
+     - Loads younger than an AMO that has not written replay.
+     - top-level ``amo_then_load``
+   * - R5
+     - The way walk shares one write-back buffer; with every line of the way
+       dirty and a long go-ahead latency it cannot finish within the change
+       budget.
+     - target missed
+     - Not built yet. The walk will reserve several write-back buffers and
+       the specification will state the largest go-ahead latency it assumes.
+     - reconfiguration test, not built yet
+   * - R6
+     - A load executes while an older store has no address, reads the L1 and
+       completes; the store then turns out to write the same byte.
+     - wrong load value
+     - Loads replay while any older SQ store has no address.
+     - top-level ``store_address_unknown``
