@@ -196,8 +196,15 @@ The SB presents the oldest item to the sequencer:
   line), ``sb_grp_amo_size``, ``sb_grp_amo_operand``.
 * ``sb_entry_line`` and ``sb_entry_full`` for every entry (full: all 64 byte
   mask bits set).
-* ``grp_sb_merge_valid`` with an index and 512 bits: the entry takes the given
-  bytes wherever its mask is clear, and becomes full.
+* ``grp_sb_merge_valid`` with an index and 512 bits: a line entry takes the
+  given bytes wherever its mask is clear, and becomes full.
+* An AMO entry holds no store bytes. Its mask stays zero, so the forwarding
+  search never returns it, and its operation, byte offset, size and operand
+  are kept apart from the line data and shown on ``sb_grp_amo_*`` while it is
+  the head item (the SB holds at most one AMO). The lock-time merge fills all
+  64 bytes of the AMO entry with the locked line; ``hsb_grp`` computes on the
+  old value at ``sb_grp_amo_offset`` and writes the line back with only the
+  AMO's own bytes replaced. A fence entry holds no bytes either.
 * ``grp_sb_read_index`` (four ports) returns the entry's 512 data bits in
   ``sb_grp_read_data`` in the same cycle.
 * ``grp_sb_done``: the head item leaves the SB in this cycle (all its entries

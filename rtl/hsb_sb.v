@@ -139,9 +139,12 @@ module hsb_sb #(
   reg  [            N*64-1:0] mask_reg;
   reg  [             N*2-1:0] kind_reg;
   reg  [    N*EPOCH_BITS-1:0] epoch_reg;
-  reg  [             N*4-1:0] amo_op_reg;
-  reg  [             N*6-1:0] amo_offset_reg;
-  reg  [             N*2-1:0] amo_size_reg;
+
+  // the one amo that the sb can hold
+  reg  [                 3:0] amo_op_reg;
+  reg  [                 5:0] amo_offset_reg;
+  reg  [                 1:0] amo_size_reg;
+  reg  [                63:0] amo_operand_reg;
 
   // queue and region state
   reg  [        IDX_BITS-1:0] head_reg;
@@ -302,7 +305,7 @@ module hsb_sb #(
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
       in_offset_reg[lane_index*6+:6] <= xfer_addr[48*lane_index+:6];
       in_rank_index_reg[lane_index*IDX_BITS+:IDX_BITS] <= encode(xfer_rank_hit[lane_index*N+:N]);
-      // an amo keeps its operand unshifted in bytes 0 to 7
+      // an amo or fence entry holds no store bytes, the amo operand stays unshifted
       if (xfer_kind[2*lane_index+:2] == `HSB_KIND_STORE) begin
         in_dword_reg[lane_index*3+:3] <= xfer_addr[48*lane_index+3+:3];
         in_bytes_reg[lane_index*8+:8] <= byte_mask(
@@ -312,7 +315,7 @@ module hsb_sb #(
             {xfer_addr[48*lane_index+:3], 3'b000};
       end else begin
         in_dword_reg[lane_index*3+:3]  <= 3'd0;
-        in_bytes_reg[lane_index*8+:8]  <= 8'hff;
+        in_bytes_reg[lane_index*8+:8]  <= 8'h00;
         in_data_reg[lane_index*64+:64] <= xfer_data[64*lane_index+:64];
       end
     end
@@ -436,10 +439,10 @@ module hsb_sb #(
   assign sb_grp_next_valid = sb_grp_valid && line_entry[next_head] && sealed_reg[next_head];
   assign sb_grp_next_head = next_head;
   assign sb_grp_next_count = next_length;
-  assign sb_grp_amo_op = amo_op_reg[head_reg*4+:4];
-  assign sb_grp_amo_offset = amo_offset_reg[head_reg*6+:6];
-  assign sb_grp_amo_size = amo_size_reg[head_reg*2+:2];
-  assign sb_grp_amo_operand = data_reg[head_reg*LINE_DATA_BITS+:64];
+  assign sb_grp_amo_op = amo_op_reg;
+  assign sb_grp_amo_offset = amo_offset_reg;
+  assign sb_grp_amo_size = amo_size_reg;
+  assign sb_grp_amo_operand = amo_operand_reg;
   assign sb_entry_line = line_reg;
 
   wire [N-1:0] head_item;
@@ -644,18 +647,12 @@ module hsb_sb #(
           kind_reg[entry*2+:2] <= in_kind_reg[1:0] == `HSB_KIND_STORE ? `HSB_ITEM_GROUP :
               in_kind_reg[1:0] == `HSB_KIND_AMO ? `HSB_ITEM_AMO : `HSB_ITEM_FENCE;
           epoch_reg[entry*EPOCH_BITS+:EPOCH_BITS] <= cfg_epoch;
-          amo_op_reg[entry*4+:4] <= in_amo_op_reg[3:0];
-          amo_offset_reg[entry*6+:6] <= in_offset_reg[5:0];
-          amo_size_reg[entry*2+:2] <= in_size_reg[1:0];
         end
         if (new1) begin
           line_reg[entry*LINE_BITS+:LINE_BITS] <= in_line_reg[LINE_BITS+:LINE_BITS];
           kind_reg[entry*2+:2] <= in_kind_reg[3:2] == `HSB_KIND_STORE ? `HSB_ITEM_GROUP :
               in_kind_reg[3:2] == `HSB_KIND_AMO ? `HSB_ITEM_AMO : `HSB_ITEM_FENCE;
           epoch_reg[entry*EPOCH_BITS+:EPOCH_BITS] <= cfg_epoch;
-          amo_op_reg[entry*4+:4] <= in_amo_op_reg[7:4];
-          amo_offset_reg[entry*6+:6] <= in_offset_reg[11:6];
-          amo_size_reg[entry*2+:2] <= in_size_reg[3:2];
         end
         for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
           if (write1 && lane_bytes1[byte_index])
@@ -665,7 +662,7 @@ module hsb_sb #(
           else if (fill && !old_mask[byte_index])
             data_reg[entry*LINE_DATA_BITS+8*byte_index+:8] <= grp_sb_merge_data[8*byte_index+:8];
         end
-        if (fill) mask_reg[entry*64+:64] <= {64{1'b1}};
+        if (fill && line_entry[entry]) mask_reg[entry*64+:64] <= {64{1'b1}};
         else if (new0 || new1)
           mask_reg[entry*64+:64] <= (write0 ? lane_bytes0 : 64'd0) | (write1 ? lane_bytes1 : 64'd0);
         else if (write0 || write1)
@@ -674,6 +671,24 @@ module hsb_sb #(
       end
     end
   endgenerate
+
+  // amo operation, at most one committed amo waits for its response
+  wire amo0 = in_valid_reg[0] && in_kind_reg[1:0] == `HSB_KIND_AMO;
+  wire amo1 = in_valid_reg[1] && in_kind_reg[3:2] == `HSB_KIND_AMO;
+
+  always @(posedge clk) begin
+    if (amo1) begin
+      amo_op_reg      <= in_amo_op_reg[7:4];
+      amo_offset_reg  <= in_offset_reg[11:6];
+      amo_size_reg    <= in_size_reg[3:2];
+      amo_operand_reg <= in_data_reg[127:64];
+    end else if (amo0) begin
+      amo_op_reg      <= in_amo_op_reg[3:0];
+      amo_offset_reg  <= in_offset_reg[5:0];
+      amo_size_reg    <= in_size_reg[1:0];
+      amo_operand_reg <= in_data_reg[63:0];
+    end
+  end
 
   // forwarding search, results one cycle later
   reg [8*P-1:0] fwd_mask_reg;
@@ -744,9 +759,7 @@ module hsb_sb #(
     if (rst) begin
       amo_pending_reg <= 1'b0;
     end else begin
-      amo_pending_reg <= |amo_entry ||
-          (in_valid_reg[0] && in_kind_reg[1:0] == `HSB_KIND_AMO) ||
-          (in_valid_reg[1] && in_kind_reg[3:2] == `HSB_KIND_AMO);
+      amo_pending_reg <= |amo_entry || amo0 || amo1;
     end
   end
 

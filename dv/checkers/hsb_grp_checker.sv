@@ -14,8 +14,12 @@ module hsb_grp_checker #(
     input logic [                           1:0] sb_grp_kind,
     input logic [        $clog2(SB_ENTRIES)-1:0] sb_grp_head,
     input logic [     $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
+    input logic [                           5:0] sb_grp_amo_offset,
+    input logic [                           1:0] sb_grp_amo_size,
     input logic [             SB_ENTRIES*42-1:0] sb_entry_line,
     input logic [                SB_ENTRIES-1:0] sb_entry_full,
+    input logic                                  grp_sb_merge_valid,
+    input logic [                         511:0] grp_sb_merge_data,
     input logic                                  grp_sb_done,
     input logic                                  grp_l1_valid,
     input logic [                           1:0] grp_l1_op,
@@ -42,7 +46,8 @@ module hsb_grp_checker #(
     input logic                                  mshr_grp_ord_ready,
     input logic                                  snp_park_empty,
     input logic                                  s_fence_done,
-    input logic                                  s_amo_resp_valid
+    input logic                                  s_amo_resp_valid,
+    input logic [                          63:0] s_amo_resp_data
 );
 
   localparam SB_IDX_BITS = $clog2(SB_ENTRIES);
@@ -256,6 +261,34 @@ module hsb_grp_checker #(
   assert property (@(posedge clk) disable iff (rst)
       s_amo_resp_valid |-> grp_sb_done && sb_grp_kind == `HSB_ITEM_AMO);
 
+  // an amo writes back the merged line, changed only in its own bytes
+  logic [511:0] amo_line;
+  logic [ 63:0] amo_bytes;
+  logic [ 63:0] amo_dword;
+  logic [ 63:0] amo_old;
+  logic         amo_write_ok;
+
+  always_ff @(posedge clk) begin
+    if (grp_sb_merge_valid && sb_grp_kind == `HSB_ITEM_AMO) amo_line <= grp_sb_merge_data;
+  end
+
+  always_comb begin
+    amo_bytes = (sb_grp_amo_size == 2'd3 ? 64'hff : 64'h0f) << sb_grp_amo_offset;
+    amo_dword = amo_line[64*sb_grp_amo_offset[5:3]+:64];
+    if (sb_grp_amo_size == 2'd3) amo_old = amo_dword;
+    else amo_old = {32'd0, sb_grp_amo_offset[2] ? amo_dword[63:32] : amo_dword[31:0]};
+    amo_write_ok = 1'b1;
+    for (int b = 0; b < 64; b++)
+    if (!amo_bytes[b] && grp_l1_bw_data[8*b+:8] != amo_line[8*b+:8]) amo_write_ok = 1'b0;
+  end
+
+  a_amo_write_line :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_l1_bw_valid[0] && sb_grp_kind == `HSB_ITEM_AMO |-> amo_write_ok);
+
+  a_amo_old_value :
+  assert property (@(posedge clk) disable iff (rst) s_amo_resp_valid |-> s_amo_resp_data == amo_old);
+
   // handshakes hold until taken
   a_l1_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -297,8 +330,12 @@ bind hsb_grp hsb_grp_checker #(
     .sb_grp_kind         (sb_grp_kind),
     .sb_grp_head         (sb_grp_head),
     .sb_grp_count        (sb_grp_count),
+    .sb_grp_amo_offset   (sb_grp_amo_offset),
+    .sb_grp_amo_size     (sb_grp_amo_size),
     .sb_entry_line       (sb_entry_line),
     .sb_entry_full       (sb_entry_full),
+    .grp_sb_merge_valid  (grp_sb_merge_valid),
+    .grp_sb_merge_data   (grp_sb_merge_data),
     .grp_sb_done         (grp_sb_done),
     .grp_l1_valid        (grp_l1_valid),
     .grp_l1_op           (grp_l1_op),
@@ -325,5 +362,6 @@ bind hsb_grp hsb_grp_checker #(
     .mshr_grp_ord_ready  (mshr_grp_ord_ready),
     .snp_park_empty      (snp_park_empty),
     .s_fence_done        (s_fence_done),
-    .s_amo_resp_valid    (s_amo_resp_valid)
+    .s_amo_resp_valid    (s_amo_resp_valid),
+    .s_amo_resp_data     (s_amo_resp_data)
 );

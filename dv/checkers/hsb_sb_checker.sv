@@ -19,6 +19,10 @@ module hsb_sb_checker #(
     input wire sb_grp_next_valid,
     input wire [$clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
     input wire [$clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
+    input wire [3:0] sb_grp_amo_op,
+    input wire [5:0] sb_grp_amo_offset,
+    input wire [1:0] sb_grp_amo_size,
+    input wire [63:0] sb_grp_amo_operand,
     input wire [SB_ENTRIES*42-1:0] sb_entry_line,
     input wire grp_sb_merge_valid,
     input wire [$clog2(SB_ENTRIES)-1:0] grp_sb_merge_index,
@@ -28,9 +32,11 @@ module hsb_sb_checker #(
     input wire [SB_ENTRIES-1:0] sealed_reg,
     input wire [SB_ENTRIES*2-1:0] kind_reg,
     input wire [SB_ENTRIES*EPOCH_BITS-1:0] epoch_reg,
+    input wire [SB_ENTRIES*64-1:0] mask_reg,
     input wire [$clog2(SB_ENTRIES):0] count_reg,
     input wire [$clog2(GROUP_LINES+1)-1:0] open_count_reg,
-    input wire [1:0] in_valid_reg
+    input wire [1:0] in_valid_reg,
+    input wire [3:0] in_kind_reg
 );
 
   localparam N = SB_ENTRIES;
@@ -131,10 +137,21 @@ module hsb_sb_checker #(
   ) && sb_grp_count == $past(
       sb_grp_next_count
   ));
+
+  // lock-time merge goes into a line entry of the head group or into the head amo
+  wire [IDX_BITS-1:0] merge_offset = grp_sb_merge_index - sb_grp_head;
   a_merge_target :
   assert property (@(posedge clk) disable iff (rst)
-      grp_sb_merge_valid |-> valid_reg[grp_sb_merge_index] && sealed_reg[grp_sb_merge_index] &&
-      kind_reg[grp_sb_merge_index*2+:2] == 2'd0);
+      grp_sb_merge_valid |-> sb_grp_valid && sb_grp_kind != 2'd1 &&
+      int'(merge_offset) < int'(sb_grp_count) && valid_reg[grp_sb_merge_index] &&
+      sealed_reg[grp_sb_merge_index] && kind_reg[grp_sb_merge_index*2+:2] == sb_grp_kind);
+
+  // amo operation held for the whole item
+  a_amo_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      sb_grp_valid && sb_grp_kind == 2'd2 && !grp_sb_done |=> $stable(
+      {sb_grp_amo_op, sb_grp_amo_offset, sb_grp_amo_size, sb_grp_amo_operand}
+  ));
 
   // transfer handshake
   a_ready_reset :
@@ -155,6 +172,17 @@ module hsb_sb_checker #(
   a_open_limit :
   assert property (@(posedge clk) disable iff (rst) int'(open_count_reg) <= GROUP_LINES);
 
+  // one amo at a time, in an entry or accepted
+  logic [$clog2(SB_ENTRIES):0] amo_entries;
+  always_comb begin
+    amo_entries = '0;
+    for (int i = 0; i < N; i++) if (valid_reg[i] && kind_reg[i*2+:2] == 2'd2) amo_entries++;
+    if (in_valid_reg[0] && in_kind_reg[1:0] == 2'd2) amo_entries++;
+    if (in_valid_reg[1] && in_kind_reg[3:2] == 2'd2) amo_entries++;
+  end
+  a_amo_single :
+  assert property (@(posedge clk) disable iff (rst) amo_entries <= 1);
+
   genvar entry;
   generate
     for (entry = 0; entry < N; entry++) begin : g_entry
@@ -164,6 +192,10 @@ module hsb_sb_checker #(
       a_item_sealed :
       assert property (@(posedge clk) disable iff (rst)
           valid_reg[entry] && kind_reg[entry*2+:2] != 2'd0 |-> sealed_reg[entry]);
+      // fences and amos hold no store bytes, so the forwarding search never sees them
+      a_item_no_bytes :
+      assert property (@(posedge clk) disable iff (rst)
+          valid_reg[entry] && kind_reg[entry*2+:2] != 2'd0 |-> mask_reg[entry*64+:64] == '0);
     end
   endgenerate
 
@@ -200,6 +232,10 @@ bind hsb_sb hsb_sb_checker #(
     .sb_grp_next_valid (sb_grp_next_valid),
     .sb_grp_next_head  (sb_grp_next_head),
     .sb_grp_next_count (sb_grp_next_count),
+    .sb_grp_amo_op     (sb_grp_amo_op),
+    .sb_grp_amo_offset (sb_grp_amo_offset),
+    .sb_grp_amo_size   (sb_grp_amo_size),
+    .sb_grp_amo_operand(sb_grp_amo_operand),
     .sb_entry_line     (sb_entry_line),
     .grp_sb_merge_valid(grp_sb_merge_valid),
     .grp_sb_merge_index(grp_sb_merge_index),
@@ -209,7 +245,9 @@ bind hsb_sb hsb_sb_checker #(
     .sealed_reg        (sealed_reg),
     .kind_reg          (kind_reg),
     .epoch_reg         (epoch_reg),
+    .mask_reg          (mask_reg),
     .count_reg         (count_reg),
     .open_count_reg    (open_count_reg),
-    .in_valid_reg      (in_valid_reg)
+    .in_valid_reg      (in_valid_reg),
+    .in_kind_reg       (in_kind_reg)
 );

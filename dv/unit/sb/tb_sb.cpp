@@ -180,6 +180,15 @@ public:
 
     uint64_t entry_line(int index) { return get(dut->sb_entry_line, index * 42, 42); }
 
+    // amo operation as committed, for the whole life of the item
+    void check_amo() {
+        const SbEntry& first = model.entries[0];
+        if (dut->sb_grp_amo_op != (unsigned)first.amo_op) result.fail("amo op");
+        if (dut->sb_grp_amo_offset != (unsigned)first.amo_offset) result.fail("amo offset");
+        if (dut->sb_grp_amo_size != (unsigned)first.amo_size) result.fail("amo size");
+        if (dut->sb_grp_amo_operand != first.operand) result.fail("amo operand");
+    }
+
     // drives the sequencer side; returns after setting this cycle's inputs
     void drive_group() {
         dut->grp_sb_merge_valid = 0;
@@ -258,17 +267,20 @@ public:
                 if (grp_kind == ITEM_FENCE && grp_count != 0) result.fail("fence count");
                 if (grp_kind == ITEM_AMO) {
                     if (grp_count != 1) result.fail("amo count");
-                    if (dut->sb_grp_amo_op != (unsigned)first.amo_op) result.fail("amo op");
-                    if (dut->sb_grp_amo_offset != (unsigned)first.amo_offset) result.fail("amo offset");
-                    if (dut->sb_grp_amo_size != (unsigned)first.amo_size) result.fail("amo size");
-                    if (dut->sb_grp_amo_operand != first.operand) result.fail("amo operand");
                     if (entry_line(grp_head) != first.line) result.fail("amo line");
+                    if (get(dut->sb_entry_full, grp_head, 1) != 0) result.fail("amo entry holds store bytes");
+                    check_amo();
+                    // the amo's line is merged and read back like a one-line group
+                    grp_state = 1;
+                    grp_step = 0;
+                    return;
                 }
                 grp_state = 3;
                 grp_wait = (int)roll(done_delay_max + 1);
             }
             return;
         }
+        if (grp_kind == ITEM_AMO) check_amo();
         if (grp_state == 1) {
             if (dut->grp_sb_merge_valid) {
                 SbEntry& entry = model.entries[grp_step];
@@ -608,6 +620,36 @@ static void test_random(const std::string& name, int mode, int narrow, int rank_
     report(name, bench.result, text);
 }
 
+// amos in slots that held full lines: the lock-time merge gives the whole line
+static void test_amo_reuse() {
+    Bench bench(31);
+    bench.model.cfg.mode = MODE_GROUPS;
+    bench.reset(3);
+    bench.done_delay_max = 2;
+    std::vector<uint64_t> lines;
+    for (int k = 0; k < SB_ENTRIES; k++) lines.push_back(0x4000 + k);
+    bench.search_lines = lines;
+    bench.search_percent = 60;
+    for (uint64_t line : lines)
+        for (int dword = 0; dword < 8; dword++)
+            bench.queue.push_back(store(line, 8 * dword, 3, 0x0101010101010101ull * (uint64_t)(dword + 1)));
+    while (!bench.queue.empty()) bench.step(true);
+    bench.drain(2000);
+    for (int k = 0; k < SB_ENTRIES + 3; k++) {
+        SbOp op;
+        op.kind = KIND_AMO;
+        op.amo_op = k % 9;
+        op.size = 2 + k % 2;
+        op.addr = (lines[k % SB_ENTRIES] << 6) | (uint64_t)((8 * k + 4 * (k % 2 == 0)) & 63);
+        op.data = 0x1234 + (uint64_t)k;
+        bench.queue.push_back(op);
+        if (k % 3 == 0) bench.queue.push_back(store(lines[(k + 1) % SB_ENTRIES], 8 * (k % 8), 3, 0xabcdull + k));
+    }
+    while (!bench.queue.empty()) bench.step(true);
+    bench.drain(2000);
+    report("amo_reused_slot", bench.result);
+}
+
 // mode and epoch changes between bursts, each sealed by a request
 static void test_mode_changes(uint64_t seed) {
     Bench bench(seed);
@@ -668,6 +710,7 @@ int main(int argc, char** argv) {
         test_random("random_narrow_" + std::to_string(seed), MODE_GROUPS, 1, 8, seed, 1500, true);
         test_random("random_groups_rank4_" + std::to_string(seed), MODE_GROUPS, 0, 4, seed + 100, 3000, true);
     }
+    test_amo_reuse();
     test_mode_changes(5);
     test_reset();
     printf("%d passed, %d failed\n", passed, failed);
