@@ -396,6 +396,25 @@ module hsb_sq #(
         end
       end
 
+      // an entry allocated in this cycle is older than the load if it lies
+      // before the bound, and it has no address yet
+      reg [Q-1:0] alloc_index;
+      reg alloc_no_addr;
+      reg alloc_amo;
+      integer alloc_lane;
+      always @* begin
+        alloc_no_addr = 1'b0;
+        alloc_amo = 1'b0;
+        for (alloc_lane = 0; alloc_lane < W; alloc_lane = alloc_lane + 1) begin
+          alloc_index = tail_reg + alloc_lane[Q-1:0];
+          if (s_alloc_valid[alloc_lane] && ((alloc_index - head_reg) < (bound - head_reg)) &&
+              (s_alloc_kind[2*alloc_lane+:2] != `HSB_KIND_FENCE)) begin
+            alloc_no_addr = 1'b1;
+            if (s_alloc_kind[2*alloc_lane+:2] == `HSB_KIND_AMO) alloc_amo = 1'b1;
+          end
+        end
+      end
+
       reg [7:0] result_mask_reg;
       reg [63:0] result_data_reg;
       reg result_pending_reg;
@@ -411,8 +430,8 @@ module hsb_sq #(
         end else begin
           result_mask_reg <= {8{fwd_sq_valid[port]}} & mask;
           result_pending_reg <= fwd_sq_valid[port] & (|byte_pending);
-          result_addr_unknown_reg <= fwd_sq_valid[port] & (|(older & entry_no_addr));
-          result_amo_older_reg <= fwd_sq_valid[port] & (|(older & entry_amo));
+          result_addr_unknown_reg <= fwd_sq_valid[port] & ((|(older & entry_no_addr)) | alloc_no_addr);
+          result_amo_older_reg <= fwd_sq_valid[port] & ((|(older & entry_amo)) | alloc_amo);
         end
         if (fwd_sq_valid[port]) result_data_reg <= data;
       end

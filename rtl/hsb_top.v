@@ -18,108 +18,108 @@ module hsb_top #(
     input wire rst,
 
     // sq allocation
-    input  wire [                COMMIT_WIDTH-1:0] s_alloc_valid,
-    input  wire [              2*COMMIT_WIDTH-1:0] s_alloc_kind,
-    input  wire [              4*COMMIT_WIDTH-1:0] s_alloc_amo_op,
-    output wire                                    s_alloc_ready,
-    output wire [         $clog2(SQ_ENTRIES):0]    s_alloc_index,
+    input  wire [    COMMIT_WIDTH-1:0] s_alloc_valid,
+    input  wire [  2*COMMIT_WIDTH-1:0] s_alloc_kind,
+    input  wire [  4*COMMIT_WIDTH-1:0] s_alloc_amo_op,
+    output wire                        s_alloc_ready,
+    output wire [$clog2(SQ_ENTRIES):0] s_alloc_index,
 
     // store address and data from execution
-    input  wire [                COMMIT_WIDTH-1:0] s_sta_valid,
-    input  wire [COMMIT_WIDTH*($clog2(SQ_ENTRIES)+1)-1:0] s_sta_index,
-    input  wire [             48*COMMIT_WIDTH-1:0] s_sta_addr,
-    input  wire [              2*COMMIT_WIDTH-1:0] s_sta_size,
-    input  wire [                COMMIT_WIDTH-1:0] s_std_valid,
-    input  wire [COMMIT_WIDTH*($clog2(SQ_ENTRIES)+1)-1:0] s_std_index,
-    input  wire [             64*COMMIT_WIDTH-1:0] s_std_data,
+    input wire [                       COMMIT_WIDTH-1:0] s_sta_valid,
+    input wire [COMMIT_WIDTH*($clog2(SQ_ENTRIES)+1)-1:0] s_sta_index,
+    input wire [                    48*COMMIT_WIDTH-1:0] s_sta_addr,
+    input wire [                     2*COMMIT_WIDTH-1:0] s_sta_size,
+    input wire [                       COMMIT_WIDTH-1:0] s_std_valid,
+    input wire [COMMIT_WIDTH*($clog2(SQ_ENTRIES)+1)-1:0] s_std_index,
+    input wire [                    64*COMMIT_WIDTH-1:0] s_std_data,
 
     // commit and flush
-    input  wire [                COMMIT_WIDTH-1:0] s_commit_valid,
-    input  wire                                    s_flush_valid,
-    input  wire [         $clog2(SQ_ENTRIES):0]    s_flush_index,
+    input wire [    COMMIT_WIDTH-1:0] s_commit_valid,
+    input wire                        s_flush_valid,
+    input wire [$clog2(SQ_ENTRIES):0] s_flush_index,
 
     // fence and amo completion
-    output wire                                    s_fence_done,
-    output wire                                    s_amo_resp_valid,
-    output wire [                          63:0]   s_amo_resp_data,
+    output wire        s_fence_done,
+    output wire        s_amo_resp_valid,
+    output wire [63:0] s_amo_resp_data,
 
     // load ports
-    input  wire [                  LOAD_PORTS-1:0] s_load_valid,
-    output wire [                  LOAD_PORTS-1:0] s_load_ready,
-    input  wire [     LOAD_PORTS*LOAD_ID_BITS-1:0] s_load_id,
-    input  wire [               48*LOAD_PORTS-1:0] s_load_addr,
-    input  wire [                2*LOAD_PORTS-1:0] s_load_size,
+    input  wire [                       LOAD_PORTS-1:0] s_load_valid,
+    output wire [                       LOAD_PORTS-1:0] s_load_ready,
+    input  wire [          LOAD_PORTS*LOAD_ID_BITS-1:0] s_load_id,
+    input  wire [                    48*LOAD_PORTS-1:0] s_load_addr,
+    input  wire [                     2*LOAD_PORTS-1:0] s_load_size,
     input  wire [LOAD_PORTS*($clog2(SQ_ENTRIES)+1)-1:0] s_load_sq_bound,
-    output wire [                  LOAD_PORTS-1:0] s_load_resp_valid,
-    output wire [     LOAD_PORTS*LOAD_ID_BITS-1:0] s_load_resp_id,
-    output wire [                3*LOAD_PORTS-1:0] s_load_resp_reason,
-    output wire [               64*LOAD_PORTS-1:0] s_load_resp_data,
+    output wire [                       LOAD_PORTS-1:0] s_load_resp_valid,
+    output wire [          LOAD_PORTS*LOAD_ID_BITS-1:0] s_load_resp_id,
+    output wire [                     3*LOAD_PORTS-1:0] s_load_resp_reason,
+    output wire [                    64*LOAD_PORTS-1:0] s_load_resp_data,
 
     // miss returns
-    output wire                                    s_mret_valid,
-    output wire [                LOAD_ID_BITS-1:0] s_mret_id,
-    output wire [                           2:0]   s_mret_reason,
-    output wire [                          63:0]   s_mret_data,
+    output wire                    s_mret_valid,
+    output wire [LOAD_ID_BITS-1:0] s_mret_id,
+    output wire [             2:0] s_mret_reason,
+    output wire [            63:0] s_mret_data,
 
     // notices to the load queue
-    output wire                                    s_notice_valid,
-    output wire [                          41:0]   s_notice_line,
+    output wire        s_notice_valid,
+    output wire [41:0] s_notice_line,
 
     // apb registers
-    input  wire                                    s_apb_psel,
-    input  wire                                    s_apb_penable,
-    input  wire                                    s_apb_pwrite,
-    input  wire [                          11:0]   s_apb_paddr,
-    input  wire [                          31:0]   s_apb_pwdata,
-    input  wire [                           3:0]   s_apb_pstrb,
-    input  wire [                           2:0]   s_apb_pprot,
-    output wire                                    s_apb_pready,
-    output wire [                          31:0]   s_apb_prdata,
-    output wire                                    s_apb_pslverr,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire        s_apb_pready,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pslverr,
 
     // l2 request channel
-    output wire                                    m_req_valid,
-    input  wire                                    m_req_ready,
-    output wire [                           2:0]   m_req_opcode,
-    output wire [                 TXN_ID_BITS-1:0] m_req_id,
-    output wire [                          41:0]   m_req_line,
+    output wire                   m_req_valid,
+    input  wire                   m_req_ready,
+    output wire [            2:0] m_req_opcode,
+    output wire [TXN_ID_BITS-1:0] m_req_id,
+    output wire [           41:0] m_req_line,
 
     // l2 dataless responses
-    input  wire                                    m_rsp_valid,
-    output wire                                    m_rsp_ready,
-    input  wire [                           1:0]   m_rsp_opcode,
-    input  wire [                 TXN_ID_BITS-1:0] m_rsp_id,
+    input  wire                   m_rsp_valid,
+    output wire                   m_rsp_ready,
+    input  wire [            1:0] m_rsp_opcode,
+    input  wire [TXN_ID_BITS-1:0] m_rsp_id,
 
     // l2 inbound data
-    input  wire                                    m_rdat_valid,
-    output wire                                    m_rdat_ready,
-    input  wire [                 TXN_ID_BITS-1:0] m_rdat_id,
-    input  wire                                    m_rdat_state,
-    input  wire                                    m_rdat_last,
-    input  wire [                         255:0]   m_rdat_data,
+    input  wire                   m_rdat_valid,
+    output wire                   m_rdat_ready,
+    input  wire [TXN_ID_BITS-1:0] m_rdat_id,
+    input  wire                   m_rdat_state,
+    input  wire                   m_rdat_last,
+    input  wire [          255:0] m_rdat_data,
 
     // l2 snoops
-    input  wire                                    m_snp_valid,
-    output wire                                    m_snp_ready,
-    input  wire [                           1:0]   m_snp_opcode,
-    input  wire [               SNOOP_ID_BITS-1:0] m_snp_id,
-    input  wire [                          41:0]   m_snp_line,
+    input  wire                     m_snp_valid,
+    output wire                     m_snp_ready,
+    input  wire [              1:0] m_snp_opcode,
+    input  wire [SNOOP_ID_BITS-1:0] m_snp_id,
+    input  wire [             41:0] m_snp_line,
 
     // l2 snoop responses and completion acknowledgements
-    output wire                                    m_srsp_valid,
-    input  wire                                    m_srsp_ready,
-    output wire [                           1:0]   m_srsp_opcode,
-    output wire [               SNOOP_ID_BITS-1:0] m_srsp_id,
-    output wire                                    m_srsp_state,
+    output wire                     m_srsp_valid,
+    input  wire                     m_srsp_ready,
+    output wire [              1:0] m_srsp_opcode,
+    output wire [SNOOP_ID_BITS-1:0] m_srsp_id,
+    output wire                     m_srsp_state,
 
     // l2 outbound data
-    output wire                                    m_wdat_valid,
-    input  wire                                    m_wdat_ready,
-    output wire                                    m_wdat_kind,
-    output wire [               SNOOP_ID_BITS-1:0] m_wdat_id,
-    output wire                                    m_wdat_cancel,
-    output wire                                    m_wdat_last,
-    output wire [                         255:0]   m_wdat_data
+    output wire                     m_wdat_valid,
+    input  wire                     m_wdat_ready,
+    output wire                     m_wdat_kind,
+    output wire [SNOOP_ID_BITS-1:0] m_wdat_id,
+    output wire                     m_wdat_cancel,
+    output wire                     m_wdat_last,
+    output wire [            255:0] m_wdat_data
 );
 
   localparam LINE_BITS = 42;
@@ -208,13 +208,13 @@ module hsb_top #(
   wire [                       5:0] sb_grp_amo_offset;
   wire [                       1:0] sb_grp_amo_size;
   wire [                      63:0] sb_grp_amo_operand;
-  wire [SB_ENTRIES*LINE_BITS-1:0]   sb_entry_line;
-  wire [              SB_ENTRIES-1:0] sb_entry_full;
+  wire [  SB_ENTRIES*LINE_BITS-1:0] sb_entry_line;
+  wire [            SB_ENTRIES-1:0] sb_entry_full;
   wire                              grp_sb_merge_valid;
   wire [           SB_IDX_BITS-1:0] grp_sb_merge_index;
   wire [                     511:0] grp_sb_merge_data;
   wire [BULK_PORTS*SB_IDX_BITS-1:0] grp_sb_read_index;
-  wire [      BULK_PORTS*512-1:0]   sb_grp_read_data;
+  wire [        BULK_PORTS*512-1:0] sb_grp_read_data;
   wire                              grp_sb_done;
 
   // maintenance pipeline requests from hsb_grp
@@ -288,7 +288,7 @@ module hsb_top #(
 
   // write-back buffers seen by the pipeline
   wire [            WB_BUFFERS-1:0] mshr_wb_valid;
-  wire [ WB_BUFFERS*LINE_BITS-1:0]  mshr_wb_line;
+  wire [  WB_BUFFERS*LINE_BITS-1:0] mshr_wb_line;
   wire                              l1_mshr_wb_take_valid;
   wire [           WB_IDX_BITS-1:0] l1_mshr_wb_take_index;
   wire [         SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id;
@@ -318,6 +318,25 @@ module hsb_top #(
   wire                              snp_ev_nack;
   wire                              mshr_err;
   wire                              snp_err;
+
+  // valid outputs are held low during reset
+  wire [                     P-1:0] fwd_load_resp_valid;
+  wire                              mshr_mret_valid;
+  wire                              snp_notice_valid;
+  wire                              grp_fence_done;
+  wire                              grp_amo_resp_valid;
+  wire                              mshr_req_valid;
+  wire                              snp_srsp_valid;
+  wire                              mshr_wdat_valid;
+
+  assign s_load_resp_valid = fwd_load_resp_valid & {P{~rst}};
+  assign s_mret_valid = mshr_mret_valid & ~rst;
+  assign s_notice_valid = snp_notice_valid & ~rst;
+  assign s_fence_done = grp_fence_done & ~rst;
+  assign s_amo_resp_valid = grp_amo_resp_valid & ~rst;
+  assign m_req_valid = mshr_req_valid & ~rst;
+  assign m_srsp_valid = snp_srsp_valid & ~rst;
+  assign m_wdat_valid = mshr_wdat_valid & ~rst;
 
   hsb_cfg #(
       .SB_ENTRIES  (SB_ENTRIES),
@@ -519,8 +538,8 @@ module hsb_top #(
       .grp_mshr_ord_slot   (grp_mshr_ord_slot),
       .mshr_grp_ord_ready  (mshr_grp_ord_ready),
       .snp_park_empty      (snp_park_empty),
-      .s_fence_done        (s_fence_done),
-      .s_amo_resp_valid    (s_amo_resp_valid),
+      .s_fence_done        (grp_fence_done),
+      .s_amo_resp_valid    (grp_amo_resp_valid),
       .s_amo_resp_data     (s_amo_resp_data),
       .grp_amo_busy        (grp_amo_busy),
       .grp_ev_group        (grp_ev_group)
@@ -541,7 +560,7 @@ module hsb_top #(
       .s_load_addr        (s_load_addr),
       .s_load_size        (s_load_size),
       .s_load_sq_bound    (s_load_sq_bound),
-      .s_load_resp_valid  (s_load_resp_valid),
+      .s_load_resp_valid  (fwd_load_resp_valid),
       .s_load_resp_id     (s_load_resp_id),
       .s_load_resp_reason (s_load_resp_reason),
       .s_load_resp_data   (s_load_resp_data),
@@ -690,7 +709,7 @@ module hsb_top #(
       .fwd_mshr_offset              (fwd_mshr_offset),
       .fwd_mshr_size                (fwd_mshr_size),
       .mshr_fwd_accept              (mshr_fwd_accept),
-      .s_mret_valid                 (s_mret_valid),
+      .s_mret_valid                 (mshr_mret_valid),
       .s_mret_id                    (s_mret_id),
       .s_mret_reason                (s_mret_reason),
       .s_mret_data                  (s_mret_data),
@@ -733,7 +752,7 @@ module hsb_top #(
       .mshr_snp_ack_id              (mshr_snp_ack_id),
       .snp_mshr_ack_ready           (snp_mshr_ack_ready),
       .mshr_snp_obq_high            (mshr_snp_obq_high),
-      .m_req_valid                  (m_req_valid),
+      .m_req_valid                  (mshr_req_valid),
       .m_req_ready                  (m_req_ready),
       .m_req_opcode                 (m_req_opcode),
       .m_req_id                     (m_req_id),
@@ -748,7 +767,7 @@ module hsb_top #(
       .m_rdat_state                 (m_rdat_state),
       .m_rdat_last                  (m_rdat_last),
       .m_rdat_data                  (m_rdat_data),
-      .m_wdat_valid                 (m_wdat_valid),
+      .m_wdat_valid                 (mshr_wdat_valid),
       .m_wdat_ready                 (m_wdat_ready),
       .m_wdat_kind                  (m_wdat_kind),
       .m_wdat_id                    (m_wdat_id),
@@ -770,7 +789,7 @@ module hsb_top #(
       .m_snp_opcode      (m_snp_opcode),
       .m_snp_id          (m_snp_id),
       .m_snp_line        (m_snp_line),
-      .m_srsp_valid      (m_srsp_valid),
+      .m_srsp_valid      (snp_srsp_valid),
       .m_srsp_ready      (m_srsp_ready),
       .m_srsp_opcode     (m_srsp_opcode),
       .m_srsp_id         (m_srsp_id),
@@ -798,7 +817,7 @@ module hsb_top #(
       .mshr_snp_obq_high (mshr_snp_obq_high),
       .l1_notice_valid   (l1_notice_valid),
       .l1_notice_line    (l1_notice_line),
-      .s_notice_valid    (s_notice_valid),
+      .s_notice_valid    (snp_notice_valid),
       .s_notice_line     (s_notice_line),
       .snp_ev_park       (snp_ev_park),
       .snp_ev_nack       (snp_ev_nack),
