@@ -1,0 +1,80 @@
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import re
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
+BINARY = {"sb": "sb-large/tb_sb", "grp": "grp-large/tb_grp", "top": "top-large/tb_top"}
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    lines = open(path).read().split("\n")
+    hits = [index for index, text in enumerate(lines) if text == row["old"]]
+    if len(hits) != 1:
+        return False
+    lines[hits[0]] = row["new"]
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run_row(row, work, jobs):
+    tree = os.path.join(work, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for item in ("rtl", "dv", "Makefile"):
+        source = item
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(tree, item))
+        else:
+            shutil.copy(source, os.path.join(tree, item))
+    if not apply(row, tree):
+        return "line gone"
+    binary = os.path.join("out", BINARY[row["test"]])
+    build = subprocess.run(["make", "-C", tree, "BUILD=out", "JOBS=%d" % jobs, binary],
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return "no build"
+    try:
+        test = subprocess.run([os.path.join(tree, binary)], capture_output=True,
+                              text=True, timeout=900, cwd=tree)
+    except subprocess.TimeoutExpired:
+        return "survived (time-out is no kill)"
+    summary = [line for line in test.stdout.splitlines() if SUMMARY.match(line)]
+    failed = test.returncode != 0 or (summary and SUMMARY.match(summary[-1]).group(2) != "0")
+    shutil.rmtree(tree, ignore_errors=True)
+    return "killed" if failed else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    with open(TABLE) as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t")
+                if row["unit"] in args.units]
+    if not rows:
+        print("no mutant rows for units %s" % " ".join(args.units))
+        return 1
+    killed = survived = 0
+    for row in rows:
+        result = run_row(row, args.work, args.jobs)
+        waived = bool(row["waiver"]) and result.startswith("survived")
+        print("%s %s %s: %s%s" % (row["id"], row["unit"], row["test"], result,
+                                  " (waived: %s)" % row["waiver"] if waived else ""))
+        if result == "killed" or waived:
+            killed += 1
+        else:
+            survived += 1
+    print("%d passed, %d failed" % (killed, survived))
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
