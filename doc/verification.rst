@@ -94,8 +94,9 @@ STATUS shows narrow mode, checks that a WAY_ENABLE write is refused, writes
 RANK_CAP with the log2 of the smaller of ``L1_SETS x L1_WAYS`` and the snoop
 filter's sets, checks the effective modulus in STATUS, writes CONTROL.COMMIT
 and checks that narrow mode has ended and that a later RANK_CAP write is
-refused. A narrow-mode test leaves out the commit. Cores start once the
-firmware of every block is done.
+refused. A narrow-mode test leaves out the commit, and a mode test then
+writes MODE and reads it back. Cores start once the firmware of every block
+is done. The register tests replace this sequence with their own.
 
 Reference model and checks
 --------------------------
@@ -277,6 +278,72 @@ reported as known and not counted.
    * - ``narrow_mode``
      - core 0 never gets COMMIT; it must take exactly one lock per group
      - both
+   * - ``mode_0_random``, ``mode_1_random``, ``mode_2_random``
+     - random traffic without AMOs and with more store bursts, every block in
+       one coalescing mode from boot. Modes 0 and 1 must take one lock per
+       group, mode 0 must merge nothing, modes 1 and 2 must merge, and mode 2
+       must lock a group of more than one line
+     - both
+   * - ``mode_changes``
+     - the same traffic with MODE written on each block every 300 cycles or
+       so, to a random other mode, and read back; requires every one of the
+       six changes
+     - both
+   * - ``throughput_sequential``
+     - store throughput on sequential 8-byte stores over 256 owned lines
+     - both
+   * - ``throughput_four_lines``
+     - store throughput on 8-byte stores cycling over four owned lines
+     - both
+   * - ``throughput_stack_spill``
+     - store throughput on spills of 4 to 16 consecutive 8-byte stores, each
+       at a random frame of an owned 512-byte stack
+     - both
+   * - ``throughput_distinct_lines``
+     - store throughput on 8-byte stores that each touch the next of 256 owned
+       lines; reported, no target
+     - both
+   * - ``write_count_groups``
+     - line writes on the four-line stream in group mode
+     - both
+   * - ``write_count_mode0``, ``write_count_mode1``
+     - the same stream in modes 0 and 1; every store must be one line write
+       and no store may merge, and the ratio is reported
+     - both
+   * - ``apb_errors``
+     - reset value of every register, then every refused access of the
+       register table with a read-back showing that nothing changed, accepted
+       writes at the limits, RANK_CAP refused after COMMIT, and STATUS bit 3
+       set by an injected go-ahead for an idle write-back buffer and cleared
+       only by a write of 1
+     - both
+   * - ``apb_reset``
+     - reset values at power-on and after a block reset in mid-traffic, with
+       MODE, DRAIN_TIMER and WATERMARK changed before it; an APB read started
+       during each reset must complete in the first cycle after it, and
+       ``s_apb_pready`` must stay low while ``rst`` is high
+     - both
+
+Store streams
+~~~~~~~~~~~~~
+
+The throughput and write-count tests run one stream on each of the four
+cores, each over lines of its own. Every core first stores once to each line
+of its stream and waits for a fence, so every line is held in M and no other
+core touches it afterwards. The core then reads MODE, DRAIN_TIMER and
+WATERMARK (group mode and reset values unless the test sets a mode) and the
+event counters, issues 8,000 stores and a fence, and reads the counters
+again. During the stream the core model allocates, writes address and data
+and commits ``COMMIT_WIDTH`` stores a cycle whenever the block lets it, with
+no loads, flushes or execution delays. Throughput is the number of stream
+stores committed from the cycle in which the 1,000th is committed to the
+cycle in which the 7,000th is, divided by the cycles between them, and the
+lowest of the four cores is the figure. The target is 1.9 stores a cycle in
+the large build and 0.95 in the small one. The write ratio is the rise of
+CNT_COMMIT over the rise of CNT_WRITE, summed over the cores. In the
+write-count tests CNT_COMMIT must rise by exactly the 8,000 stores of each
+stream. Each log also lists the
+stores committed in every 500 cycles of each stream.
 
 Running
 -------
@@ -292,8 +359,17 @@ fails. ``HSB_TRACE`` prints the core-side port events to the log.
 Status
 ------
 
-The suite was compiled against the first complete RTL and run on both builds
-with the commands of the Makefile.
+The large build ran every test, and the small build ran the mode, stream and
+register tests and ``dr5_nack_replay``. Each binary was built and run from
+the repository root with the Makefile target and command below, where
+``<tests>`` names the tests.
+
+.. code-block:: sh
+
+   make BUILD=build JOBS=2 build/top-large/hsb_tb
+   build/top-large/hsb_tb +verilator+rand+reset+2 --jobs 2 --log build/logs <tests>
+
+The small build uses ``build/top-small/hsb_tb`` in both lines.
 
 .. list-table::
    :header-rows: 1
@@ -301,30 +377,76 @@ with the commands of the Makefile.
    * - build
      - passed
      - failed
-     - first failure in most tests
-   * - large
-     - 0
-     - 27
-     - load-pipeline assertion on port 1 within 40 cycles
-   * - small
-     - 2 (``partial_overlap``, ``store_address_unknown``)
-     - 25
-     - store-buffer placement and merge assertions after 300 to 1,900 cycles
+   * - large, every test
+     - 34
+     - 6 (``throughput_sequential``, ``dr6_firmware_cap``,
+       ``dr7_reset_parked``, ``filter_set_cap``, ``reset_all``,
+       ``reset_one``)
+   * - small, new tests and ``dr5_nack_replay``
+     - 12
+     - 2 (``throughput_stack_spill``, ``dr5_nack_replay``)
 
-With ``HSB_CONTINUE`` the end-to-end checks passed in every test without AMOs
-or resets (``random_no_amo``, ``abc_pattern``, ``opposite_groups``,
-``fences``, ``dr1_rank_tie`` to ``dr4_upgrade_pin``, ``snoop_during_load``)
-and failed in the AMO, reset and write-back tests. The largest snoop latency
-seen, parked snoops included, was 493 cycles in ``dr9_snoop_rate`` on the
-large build.
+In the small build ``dr5_nack_replay`` sends only three to five
+ReadUniquePrefetch requests in a run and none meets a locked line, so its
+cover point is not reached.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+Store throughput is the lowest of the four cores, in committed stores a
+cycle. The write ratio is stores per data-array line write over the four
+cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - target
+     - large
+     - small
+   * - ``throughput_sequential``
+     - 1.9 large, 0.95 small
+     - 0.100 (missed)
+     - 1.000
+   * - ``throughput_four_lines``
+     - 1.9 large, 0.95 small
+     - 2.000
+     - 1.000
+   * - ``throughput_stack_spill``
+     - 1.9 large, 0.95 small
+     - 2.000
+     - 0.100 (missed)
+   * - ``throughput_distinct_lines``
+     - none
+     - 0.167
+     - 0.100
+   * - ``write_count_groups``
+     - at least 8 stores a write
+     - 31.7
+     - 16.0
+   * - ``write_count_mode0``
+     - none
+     - 1.0
+     - 1.0
+   * - ``write_count_mode1``
+     - none
+     - 1.0
+     - 1.0
+
+Both missed targets follow one pattern. The stream starts at or near the
+full rate, and after 700 to 2,500 stores almost every store becomes a group
+of its own with one lock and one line write, and the core commits exactly 50
+stores in every 500 cycles until the stream ends. The same ten cycles a store
+is the rate of mode 0 and of the distinct-line stream in the small build.
 
 Not covered
 -----------
 
 * Way disable and a change of the rank modulus while running (the
-  specification refuses WAY_ENABLE writes in this release), the MODE,
-  DRAIN_TIMER and WATERMARK registers, and the throughput and write-count
-  targets.
+  specification refuses WAY_ENABLE writes in this release).
+* DRAIN_TIMER and WATERMARK values other than their reset values under
+  traffic. Their registers are tested, their effect on sealing is not.
+* A read of CONTROL, which the register table does not define.
 * The snoop acceptance rule's data-queue threshold, which is not visible at
   the ports.
 * A check that a load replayed with reason 7 after a notice was in flight at

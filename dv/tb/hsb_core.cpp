@@ -307,7 +307,7 @@ void Core::drive(uint64_t cycle) {
   int sta_lanes = 0;
   for (Instr* instr : sta_ready) {
     if (sta_lanes >= kCommitWidth) break;
-    if (rng.chance(0.3)) continue;
+    if (rng.chance(exec_skip_rate)) continue;
     set_field(top->s_sta_index, sta_lanes * kIndexBits, kIndexBits, static_cast<uint64_t>(instr->sq_index));
     set_field(top->s_sta_addr, sta_lanes * 48, 48, instr->addr);
     set_field(top->s_sta_size, sta_lanes * 2, 2, static_cast<uint64_t>(instr->size));
@@ -318,7 +318,7 @@ void Core::drive(uint64_t cycle) {
   int std_lanes = 0;
   for (Instr* instr : std_ready) {
     if (std_lanes >= kCommitWidth) break;
-    if (rng.chance(0.3)) continue;
+    if (rng.chance(exec_skip_rate)) continue;
     set_field(top->s_std_index, std_lanes * kIndexBits, kIndexBits, static_cast<uint64_t>(instr->sq_index));
     set_field(top->s_std_data, std_lanes * 64, 64, instr->data);
     instr->std_sent = true;

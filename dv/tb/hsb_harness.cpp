@@ -43,6 +43,15 @@ void Firmware::read_any(uint32_t addr, std::function<void(uint32_t, bool)> done)
   ops.push_back(op);
 }
 
+void Firmware::read_error(uint32_t addr) {
+  ApbOp op;
+  op.addr = addr;
+  op.check = true;
+  op.expect = 0;
+  op.expect_error = true;
+  ops.push_back(op);
+}
+
 void Firmware::sample(Vhsb_top* top, uint64_t cycle) {
   (void)cycle;
   if (phase != 2) return;
@@ -72,6 +81,9 @@ void Firmware::drive(Vhsb_top* top) {
     phase = 2;
     return;
   }
+
+  // an access started during reset is held until it completes after reset
+  if (phase == 2) return;
   top->s_apb_psel = 0;
   top->s_apb_penable = 0;
   if (ops.empty()) return;
@@ -134,6 +146,10 @@ void Harness::boot_firmware(int core, bool commit) {
     fw.read(0x020, 0x0u, 0xcu);
     fw.write(0x018, static_cast<uint32_t>(cap), true);
   }
+  if (config.mode >= 0) {
+    fw.write(0x008, static_cast<uint32_t>(config.mode));
+    fw.read(0x008, static_cast<uint32_t>(config.mode), 0x3u);
+  }
 }
 
 void Harness::read_counters(int core) {
@@ -161,6 +177,7 @@ void Harness::check_reset_outputs(int core) {
   if (top->s_fence_done) high += " s_fence_done";
   if (top->s_amo_resp_valid) high += " s_amo_resp_valid";
   if (top->s_notice_valid) high += " s_notice_valid";
+  if (config.check_apb_in_reset && top->s_apb_pready) high += " s_apb_pready";
   if (!high.empty()) fail("core " + std::to_string(core) + ": high while rst is high:" + high);
 }
 
@@ -239,6 +256,8 @@ void Harness::tick() {
     tops[c]->rst = 0;
     if (config.on_release && cycle > 20)
       config.on_release(*this, c);
+    else if (config.boot)
+      config.boot(*this, c);
     else
       boot_firmware(c, (config.commit_mask >> c) & 1);
     home.start_evict(kIdleLine + static_cast<uint64_t>(c), 0, 1u << c, cycle);
@@ -250,7 +269,7 @@ void Harness::tick() {
     if (in_reset[c]) tops[c]->rst = 1;
 
   for (int c = 0; c < kCores; ++c) {
-    if (in_reset[c]) {
+    if (in_reset[c] && !firmware[c].drive_in_reset) {
       tops[c]->s_apb_psel = 0;
       tops[c]->s_apb_penable = 0;
     } else {
@@ -293,7 +312,7 @@ bool Harness::run() {
         break;
       }
       case Phase::Run:
-        if (cycle >= run_start + config.stimulus_cycles) {
+        if (cycle >= run_start + config.stimulus_cycles || stop_stimulus) {
           for (Core& core : cores) {
             core.draining = true;
             core.flush_rate = 0.0;

@@ -58,9 +58,10 @@ int run_child(const TestCase& test, const std::string& log_path, int fd) {
   }
   std::cout.flush();
   if (pass) {
-    text = "PASS " + harness.notes.back();
+    text = "PASS " + (harness.figure.empty() ? "" : harness.figure + "; ") + harness.notes.back();
   } else {
     std::string reason = harness.reason;
+    if (!harness.figure.empty() && reason.find(harness.figure) == std::string::npos) reason += "; " + harness.figure;
     if (reason.find("design assertion") != std::string::npos) {
       std::string line = first_design_error(log_path);
       if (!line.empty()) reason += " (" + line + ")";

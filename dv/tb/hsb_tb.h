@@ -135,6 +135,7 @@ class Core {
   int max_exec_delay = 6;
   int max_replay_delay = 6;
   double load_port_rate = 0.8;
+  double exec_skip_rate = 0.3;
 
   bool running = false;
   bool draining = false;
@@ -448,12 +449,14 @@ class Firmware {
   std::deque<ApbOp> ops;
   int phase = 0;
   uint64_t status_reads = 0;
+  bool drive_in_reset = false;
   void sample(Vhsb_top* top, uint64_t cycle);
   void drive(Vhsb_top* top);
   bool idle() const { return ops.empty() && phase == 0; }
   void write(uint32_t addr, uint32_t data, bool expect_error = false);
   void read(uint32_t addr, uint32_t expect, uint32_t mask, std::function<void(uint32_t, bool)> done = nullptr);
   void read_any(uint32_t addr, std::function<void(uint32_t, bool)> done);
+  void read_error(uint32_t addr);
 };
 
 struct ResetEvent {
@@ -470,6 +473,8 @@ struct TestConfig {
   uint64_t watchdog = 20000;
   uint64_t max_cycles = 400000;
   int rank_cap = -1;
+  int mode = -1;
+  bool check_apb_in_reset = false;
   uint32_t commit_mask = 0xf;
   uint32_t active_cores = 0xf;
   std::vector<ResetEvent> resets;
@@ -477,6 +482,7 @@ struct TestConfig {
   std::function<void(Harness&, uint64_t)> every_cycle;
   std::function<void(Harness&)> finish;
   std::function<void(Harness&, int)> on_release;
+  std::function<void(Harness&, int)> boot;
 };
 
 class Harness {
@@ -493,7 +499,9 @@ class Harness {
   uint64_t last_progress = 0;
   bool failed = false;
   bool collecting = false;
+  bool stop_stimulus = false;
   std::string reason;
+  std::string figure;
   std::vector<std::string> notes;
   std::array<bool, kCores> in_reset{};
   std::array<int, kCores> reset_left{};
@@ -528,5 +536,7 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests();
+std::vector<TestCase> stream_tests();
+std::vector<TestCase> register_tests();
 std::string hex(uint64_t v);
 uint64_t amo_compute(int op, int size, uint64_t old_value, uint64_t operand);

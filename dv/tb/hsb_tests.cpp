@@ -211,6 +211,15 @@ TestConfig random_test(const std::string& name, uint64_t seed, uint64_t cycles) 
   return config;
 }
 
+// random traffic without amos and with more store bursts, for the coalescing modes
+void mode_traffic(Harness& h) {
+  auto t = standard_pools(h);
+  t->amo_rate = 0.0;
+  t->burst_rate = 0.08;
+  use_random(h, t, 0.02);
+  h.home.config.snoop_rate = 0.02;
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -744,5 +753,65 @@ std::vector<TestCase> all_tests() {
                      };
                      return config;
                    }});
+  // each coalescing mode alone, then mode changes under traffic
+  for (int mode : {0, 1, 2}) {
+    std::string name = "mode_" + std::to_string(mode) + "_random";
+    uint64_t seed = 44 + static_cast<uint64_t>(mode);
+    tests.push_back({name, seed, [name, seed, mode] {
+                       TestConfig config = random_test(name, seed, 12000);
+                       config.mode = mode;
+                       config.setup = mode_traffic;
+                       auto finish = config.finish;
+                       config.finish = [finish, mode](Harness& h) {
+                         finish(h);
+                         uint64_t merges = 0;
+                         bool wide_group = false;
+                         for (int c = 0; c < kCores; ++c) {
+                           uint32_t groups = reg(h, c, 0x04c);
+                           uint32_t locks = reg(h, c, 0x050);
+                           merges += reg(h, c, 0x044);
+                           wide_group = wide_group || locks > groups;
+                           if (mode != 2 && locks != groups)
+                             h.fail("core " + std::to_string(c) + " took " + std::to_string(locks) + " locks for " +
+                                    std::to_string(groups) + " groups in mode " + std::to_string(mode));
+                         }
+                         if (mode == 0 && merges != 0) h.fail(std::to_string(merges) + " merges in mode 0");
+                         if (mode != 0 && merges == 0) h.fail("no merge in mode " + std::to_string(mode));
+                         if (mode == 2 && !wide_group) h.fail("no group of more than one line in mode 2");
+                       };
+                       return config;
+                     }});
+  }
+  tests.push_back({"mode_changes", 47, [] {
+                     TestConfig config = random_test("mode_changes", 47, 12000);
+                     config.setup = mode_traffic;
+                     auto current = std::make_shared<std::array<int, kCores>>();
+                     current->fill(2);
+                     config.every_cycle = [current](Harness& h, uint64_t cycle) {
+                       if (cycle < 600 || cycle > 12000 || cycle % 300 != 0) return;
+                       for (int c = 0; c < kCores; ++c) {
+                         if (!h.firmware[c].idle() || h.rng.chance(0.3)) continue;
+                         int from = (*current)[c];
+                         int to = (from + 1 + static_cast<int>(h.rng.below(2))) % 3;
+                         h.firmware[c].write(0x008, static_cast<uint32_t>(to));
+                         h.firmware[c].read(0x008, static_cast<uint32_t>(to), 0x3u);
+                         (*current)[c] = to;
+                         h.cover["mode change " + std::to_string(from) + " to " + std::to_string(to)]++;
+                       }
+                     };
+                     auto finish = config.finish;
+                     config.finish = [finish](Harness& h) {
+                       finish(h);
+                       for (int from = 0; from < 3; ++from)
+                         for (int to = 0; to < 3; ++to)
+                           if (from != to)
+                             require_cover(h, "mode change " + std::to_string(from) + " to " + std::to_string(to),
+                                           "MODE change from " + std::to_string(from) + " to " + std::to_string(to));
+                     };
+                     return config;
+                   }});
+
+  for (TestCase& test : stream_tests()) tests.push_back(test);
+  for (TestCase& test : register_tests()) tests.push_back(test);
   return tests;
 }
