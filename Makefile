@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test mutants model clean
 
 all: lint elab test
 
@@ -88,6 +88,13 @@ $(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(T_$*) -Mdir $(@D) -o hsb_tb \
 		--x-assign unique --x-initial unique \
 		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
+
+# mutants of the units whose own tests pass
+MUTANT_UNITS ?= sb grp
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --work $(BUILD)/mutants \
+		--jobs 2 --parallel $(JOBS)
 
 # protocol models, outside ci
 

@@ -661,8 +661,11 @@ module hsb_mshr #(
           kind_reg[i*KIND_BITS+:KIND_BITS] <= grp_mshr_ord_upgrade ?
               `HSB_REQ_UPGRADE : `HSB_REQ_READ_UNIQUE;
         end
-        if (data_in) begin
-          data_reg[(i*2+beat_reg[i])*256+:256] <= m_rdat_data;
+        if (data_in && !beat_reg[i]) begin
+          data_reg[i*512+:256] <= m_rdat_data;
+        end
+        if (data_in && beat_reg[i]) begin
+          data_reg[i*512+256+:256] <= m_rdat_data;
         end
         if (fill_take) begin
           wb_index_reg[i*WB_IDX_BITS+:WB_IDX_BITS] <= fill_pick_ordered ? WB_RESERVED : wb_pick;

@@ -1,4 +1,5 @@
 import argparse
+import concurrent.futures
 import csv
 import os
 import shutil
@@ -54,7 +55,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--work", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--parallel", type=int, default=4)
     args = parser.parse_args()
     with open(TABLE) as handle:
         rows = [row for row in csv.DictReader(handle, delimiter="\t")
@@ -63,8 +65,9 @@ def main():
         print("no mutant rows for units %s" % " ".join(args.units))
         return 1
     killed = survived = 0
-    for row in rows:
-        result = run_row(row, args.work, args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
+        results = list(pool.map(lambda row: run_row(row, args.work, args.jobs), rows))
+    for row, result in zip(rows, results):
         waived = bool(row["waiver"]) and result.startswith("survived")
         print("%s %s %s: %s%s" % (row["id"], row["unit"], row["test"], result,
                                   " (waived: %s)" % row["waiver"] if waived else ""))

@@ -1,0 +1,98 @@
+# Haifa-SB
+
+Haifa-SB is the store queue, coalescing store buffer and 64 KB L1 data cache
+of a RISC-V hart with Ztso. Committed stores that meet on a cache line are
+merged into one store-buffer entry, and the merge ties the entries between
+them into an atomic write group. A group's lines are locked in the L1 in
+ascending rank, written, and unlocked in one cycle, so other harts see all of
+a group's stores or none of them. Locks are ordered by rank (line address
+modulo a system-wide modulus), which keeps the scheme free of deadlock without
+rollback or a central arbiter.
+
+```
+            alloc/exec/commit/flush               APB
+ core ──────────────► hsb_sq ──committed──► hsb_sb ──sealed group──► hsb_grp ◄── hsb_cfg
+   ▲                    │     stores        │  ▲    merged lines      │
+   │ load ports         │                   │  └──────────────────────┤
+   └───────────► hsb_fwd ◄── SQ and SB searches                       │ lock, bulk write,
+                    │ tag and data reads                              ▼ unlock, AMO
+                    └───────────────────────────────────────────► hsb_l1 ◄── snoops ── hsb_snp ◄── L2 snoops
+                                                                    ▲ fills, victims       │ notices
+                                                                 hsb_mshr ──► L2 requests and data
+```
+
+## Features
+
+- Store queue of 64 entries with two allocations, two address and two data
+  writes, two commits and a mispredict flush a cycle, wrap-bit indices for load
+  age compare, fences and AMOs in order.
+- Store buffer of 32 line entries with byte masks. In group mode a committed
+  store merges into the youngest unsealed entry of its line and joins the
+  entries between them into one atomic write group; coalescing stops on a rank
+  conflict, at the group-line limit and on every sealing trigger (fence, AMO,
+  MODE write, COMMIT, refused merge, watermark, drain timer, partial-cover
+  load). Two stores a cycle, the second able to merge into the first's entry.
+- Group sequencer: ownership probes and prefetches, lock phase started only
+  with the parking buffer empty, locks in strictly ascending rank, squash and
+  ordered ReadUnique or Upgrade on the reserved MSHR after a failed lock,
+  merge of old data only from the operation that sets the lock, bulk write of
+  up to four lines a cycle, all locks cleared in one cycle. AMOs (swap, add,
+  and, or, xor, min, max, minu, maxu, 32 and 64 bits) run as one-line groups.
+- L1 of 64 KB, 8 ways, with one tag copy per load port and one for the
+  maintenance pipeline, eight data banks behind the RAM wrapper, state, lock
+  and pin bits in flops, pseudo-LRU replacement that skips locked, pinned and
+  disabled ways, and an in-order maintenance pipeline for snoops, fills, probes
+  and locks.
+- 16 MSHRs with merged load waiters, the last reserved for ordered requests
+  with its own write-back buffer, two-phase write-back with cancel, CompAck,
+  replay of waiting loads when a transaction ends without data.
+- Snoops accepted by one fixed rule, parked when they hit a locked line (one
+  slot per line of a group), Nacked when a prefetch snoop hits one, replayed
+  after the unlock, and answered from write-back buffers; invalidation notices
+  to the load queue.
+- Two load ports with byte-granular forwarding from the SQ and the SB and
+  replay on partial cover, missing store data, unknown older store address,
+  older AMO, bank conflict, missing MSHR and invalidation in flight.
+- APB registers for mode, drain timer, watermark, rank cap and status, with
+  event counters; the block leaves reset in narrow mode until firmware writes
+  COMMIT.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | Verilog-2005 sources, `hsb.f` file list, `hsb_defs.vh` encodings, lint waivers |
+| `dv/checkers/` | bound SystemVerilog checkers |
+| `dv/tb/` | four-hart C++ Verilator testbench, home node and TSO reference |
+| `dv/unit/` | unit testbenches of hsb_sb and hsb_grp |
+| `dv/model/` | Murphi models of the protocol and the maintenance pipeline |
+| `dv/mutants/` | mutant table and its draw and run scripts |
+| `dv/tests/cases/` | test inputs written for this project |
+| `doc/` | interface specification, microarchitecture, protocol models, verification, design review |
+| `sw/` | register header |
+
+## Builds
+
+| parameter | large | small |
+|---|---|---|
+| SQ entries | 64 | 32 |
+| SB entries | 32 | 16 |
+| load ports | 2 | 1 |
+| allocations, commits, transfers a cycle | 2 | 1 |
+| L1 | 64 KB, 8 ways, 128 sets | 32 KB, 8 ways, 64 sets |
+| MSHRs | 16 | 8 |
+| lines per group | 16 | 8 |
+
+The large build is the default parameter set of `hsb_top`; the small build is
+the same RTL with the overrides in the Makefile (`G_small`).
+
+## Running
+
+`make lint elab test` is the test command; `.ci/run` installs what it needs
+and runs it. `make model` runs the Murphi models (outside CI).
+
+## Measured results
+
+No figure has been measured yet.
+
+## Known issues
