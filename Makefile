@@ -58,7 +58,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -f $(RTL_F) --top $(TOP) $(G_$*); \
+	yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -f $(RTL_F) --top $(TOP) --unroll-limit=100000 $(G_$*); \
 		hierarchy -check -top $(TOP); proc; flatten; opt_clean; check -assert; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
