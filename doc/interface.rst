@@ -509,6 +509,9 @@ What the L2 side must guarantee
 * It serializes each line: it sends the block at most one snoop per line at a
   time, and after a grant to the block it sends no snoop for that line before
   the block's CompAck.
+* It serves every request eventually. Requests that need an entry in one
+  snoop-filter set get it in arrival order, by back-invalidating a line of
+  that set; the deadlock argument under "Firmware cap" relies on this.
 * It answers a ReadUniquePrefetch with a data grant in E or a Nack. It Nacks
   the prefetch when an owner answers its SnpUniquePrefetch with SnpNack.
 * It answers an Upgrade whose requester lost its S copy with a data grant in E.
