@@ -129,8 +129,20 @@ The home node reports every dirty line it receives. Each changed word must
 carry a committed, unflushed store of the block that sent it and must not go
 back to an older value. The order of these values is the coherence order of
 the word. A store that never reached the home node is placed just before the
-next store of its core to that word that did, and a committed store with no
-such successor fails the run unless its core was reset after the commit.
+next store of its core to that word that did. A committed store with no such
+successor fails the run unless its core was reset after the commit.
+
+A store that never reached the home node and was committed before a reset of
+its block may have been lost in that reset. When that reset also comes before
+the commit of the next store of the core that did reach the home node, or
+when no such store exists, the store is left out of the coherence order,
+because no observation places it there. This also covers a store that became
+visible in its own block and was lost with the dirty line, since a later load
+of the value that the home node holds cannot be told apart from a load of the
+lost bytes. A load of the same core whose latest earlier store to the word is
+such a store must read exactly that store, and a load of that core after the
+reset must never read it. Each log counts these stores under the cover point
+"store lost in a reset".
 
 At the end the checker builds a graph from program order without the
 store-to-load pairs (fences and AMOs keep every order), reads-from between
@@ -359,10 +371,9 @@ fails. ``HSB_TRACE`` prints the core-side port events to the log.
 Status
 ------
 
-The large build ran every test, and the small build ran the mode, stream and
-register tests and ``dr5_nack_replay``. Each binary was built and run from
-the repository root with the Makefile target and command below, where
-``<tests>`` names the tests.
+Both builds ran every test. Each binary was built and run from the repository
+root with the Makefile target and command below, where ``<tests>`` names the
+tests.
 
 .. code-block:: sh
 
@@ -378,17 +389,17 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - passed
      - failed
    * - large, every test
-     - 34
-     - 6 (``throughput_sequential``, ``dr6_firmware_cap``,
-       ``dr7_reset_parked``, ``filter_set_cap``, ``reset_all``,
-       ``reset_one``)
-   * - small, new tests and ``dr5_nack_replay``
-     - 12
-     - 2 (``throughput_stack_spill``, ``dr5_nack_replay``)
+     - 38
+     - 2 (``throughput_sequential``, ``filter_set_cap``)
+   * - small, every test
+     - 37
+     - 3 (``throughput_stack_spill``, ``dr5_nack_replay``, ``reset_all``)
 
 In the small build ``dr5_nack_replay`` sends only three to five
 ReadUniquePrefetch requests in a run and none meets a locked line, so its
-cover point is not reached.
+cover point is not reached. In the small build ``reset_all`` ends with a
+committed store of core 0 that never reached the home node, although no
+reset came after its commit.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -271,6 +271,12 @@ void Checker::on_reset(int core, uint64_t cycle, Home& home) {
   amo_checks = false;
 }
 
+bool Checker::reset_between(int core, uint64_t from, uint64_t until) const {
+  for (uint64_t reset : reset_cycles[core])
+    if (reset >= from && reset < until) return true;
+  return false;
+}
+
 bool Checker::find_cycle(std::string& text) {
   size_t n = edges.size();
   std::vector<int> indegree(n, 0);
@@ -390,18 +396,27 @@ void Checker::final_check(Home& home) {
                       std::to_string(core) + " at seq " + std::to_string(stores[ref].seq));
         return;
       }
-      for (auto it = list.begin() + static_cast<long>(cursor[core]); it <= found; ++it) co.push_back(*it);
+
+      // a store committed before a reset that precedes the commit of this one may have been lost, and no
+      // observation places it, so it is left out of the order
+      for (auto it = list.begin() + static_cast<long>(cursor[core]); it < found; ++it) {
+        if (reset_between(core, stores[*it].commit_cycle, stores[ref].commit_cycle))
+          harness->cover["store lost in a reset"]++;
+        else
+          co.push_back(*it);
+      }
+      co.push_back(ref);
       cursor[core] = static_cast<size_t>(found - list.begin()) + 1;
     }
     for (int core = 0; core < kCores; ++core)
       for (size_t i = cursor[core]; i < own[core].size(); ++i) {
         StoreRec& rec = stores[own[core][i]];
-        bool lost = false;
-        for (uint64_t reset : reset_cycles[core])
-          if (reset >= rec.commit_cycle) lost = true;
-        if (!lost) {
+        if (reset_between(core, rec.commit_cycle, ~0ull)) {
+          harness->cover["store lost in a reset"]++;
+        } else {
           harness->fail("committed store of core " + std::to_string(core) + " to " + hex(word * 8) + " (seq " +
-                        std::to_string(rec.seq) + ") never became visible");
+                        std::to_string(rec.seq) + ", value " + hex(rec.value) + ", committed at cycle " +
+                        std::to_string(rec.commit_cycle) + ") never became visible");
           return;
         }
       }
@@ -465,8 +480,22 @@ void Checker::final_check(Home& home) {
     } else {
       add_edge(node_of(ref), load.node);
     }
+
+    // an own store left out of the order was lost, so only a load before that reset can read it, and such a
+    // load can read nothing else
+    if (load.own_last >= 0 && load.own_last != ref && !co_position.count(load.own_last)) {
+      harness->fail(where + ", not its own earlier store #" + std::to_string(stores[load.own_last].j) +
+                    ", which a later reset lost");
+      return;
+    }
     auto position = co_position.find(ref);
-    if (position == co_position.end()) continue;
+    if (position == co_position.end()) {
+      if (source.core == load.core && reset_between(load.core, source.commit_cycle, load.cycle)) {
+        harness->fail(where + " from its own store lost in an earlier reset");
+        return;
+      }
+      continue;
+    }
     if (load.own_last >= 0) {
       auto own = co_position.find(load.own_last);
       if (own != co_position.end() && position->second < own->second) {

@@ -427,6 +427,7 @@ class Checker {
  private:
   int add_node(const std::string& name);
   void add_edge(int from, int to);
+  bool reset_between(int core, uint64_t from, uint64_t until) const;
   bool find_cycle(std::string& text);
 };
 
