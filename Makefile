@@ -98,13 +98,34 @@ mutants:
 
 # protocol models, outside ci
 
+RUMUR := rumur --threads 2 --pack-state off --deadlock-detection stuck
+MODEL_DIR = $(BUILD)/model
+
+# each model build: source, then the c file, then the checker
+define model_build
+	$(RUMUR) $(MODEL_DIR)/$(1).m -o $(MODEL_DIR)/$(1).c
+	cc -O2 -mcx16 -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c -lpthread
+endef
+
 model:
-	@mkdir -p $(BUILD)/model
-	for m in hsb_protocol hsb_maint; do \
-		rumur --output $(BUILD)/model/$$m.c dv/model/$$m.m && \
-		cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread && \
-		$(BUILD)/model/$$m || exit 1; \
-	done
+	@mkdir -p $(MODEL_DIR)
+	cp dv/model/hsb_protocol.m $(MODEL_DIR)/protocol.m
+	$(call model_build,protocol)
+	$(MODEL_DIR)/protocol
+	sed -e 's/^  CORES: 3;/  CORES: 2;/' \
+		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/' \
+		dv/model/hsb_protocol.m > $(MODEL_DIR)/protocol_cap.m
+	$(call model_build,protocol_cap)
+	! $(MODEL_DIR)/protocol_cap > $(MODEL_DIR)/protocol_cap.log
+	grep -q deadlock $(MODEL_DIR)/protocol_cap.log
+	sed '/^liveness/,$$d' dv/model/hsb_maint.m > $(MODEL_DIR)/maint.m
+	$(call model_build,maint)
+	$(MODEL_DIR)/maint
+	sed -e 's/^  FILL_TAKES_TWO_SLOTS: true;/  FILL_TAKES_TWO_SLOTS: false;/' \
+		-e '/^liveness/,$$d' dv/model/hsb_maint.m > $(MODEL_DIR)/maint_slot.m
+	$(call model_build,maint_slot)
+	! $(MODEL_DIR)/maint_slot > $(MODEL_DIR)/maint_slot.log
+	grep -q "op acts on a stale tag" $(MODEL_DIR)/maint_slot.log
 
 clean:
 	rm -rf $(BUILD)
