@@ -139,7 +139,8 @@ cover is not yet in the suite says so.
      - deadlock
      - The firmware cap is at most the filter's number of sets, so a group
        holds at most one line per filter set.
-     - protocol model with filter evictions; top-level ``filter_set_cap``
+     - protocol model: with the cap at filter sets x ways it finds the
+       deadlock, with the cap rule it finds none; top-level ``filter_set_cap``
    * - R2
      - Each hart's locked fill evicts a dirty line into its reserved
        write-back buffer, then each requests the other's victim line; both
@@ -149,7 +150,8 @@ cover is not yet in the suite says so.
      - The reserved MSHR sends an ordered request only while the reserved
        write-back buffer is free and keeps it for the fill until it
        installs.
-     - protocol model with dirty victims; top-level ``wb_reserved_cross``
+     - top-level ``wb_reserved_cross``; the protocol model run with the rule
+       turned off did not reach the deadlock within its time budget
    * - R3
      - A load reads a line's tag, a snoop invalidates the line and its notice
        goes out, then the load returns the old value after the notice and
