@@ -71,9 +71,19 @@ SnpNack as the Nack of a prefetch, answers an Upgrade with data when the
 requester no longer holds the line, waits for CompAck before the next
 transaction on a line, and sends the write-back go-ahead only when the line
 is free. A ReadUnique or Upgrade waits for as long as the owner keeps its
-snoop parked. The snoop filter has configurable sets and ways, and a request
-that finds its set full back-invalidates an idle line of the set. The freed
-entry is handed to that request so that it cannot be starved.
+snoop parked.
+
+The snoop filter has configurable sets and ways. Requests that need a filter
+entry get one in arrival order within each set. Every cycle the home node
+visits the lines with waiting requests in the order of their oldest waiting
+request, and once a request has been refused an entry, no younger request of
+the same set gets one in that cycle. A request that finds its set full starts
+a back-invalidation, a SnpUnique to every holder of a victim line of the set.
+The victim is an idle line of the set if there is one. Otherwise the
+back-invalidation is queued behind the transactions of the line with the
+shortest queue, so the set still frees an entry while its lines stay busy.
+One back-invalidation runs per set at a time, and the entry that it frees
+goes to the oldest request of the set that is still waiting.
 
 Every channel gets random latency, random ready on ``m_req_ready``,
 ``m_srsp_ready`` and ``m_wdat_ready``, and random gaps on responses, data and
@@ -272,9 +282,9 @@ reported as known and not counted.
      - the home node keeps a snoop ready for core 0 in every cycle during
        random traffic
      - both
-   * - ``filter_set_cap``
+   * - ``filter_set_cap``, ``_2``, ``_3``
      - snoop filter of 16 sets and 2 ways, cap 16, traffic on lines of two
-       filter sets; requires back-invalidation
+       filter sets, seeds 39, 2 and 6; requires back-invalidation
      - both
    * - ``wb_reserved_cross``
      - lines {0, sets+1} and {1, sets} as crossing groups on two cores after
@@ -389,17 +399,25 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - passed
      - failed
    * - large, every test
-     - 38
-     - 2 (``throughput_sequential``, ``filter_set_cap``)
+     - 41
+     - 1 (``throughput_sequential``)
    * - small, every test
-     - 37
-     - 3 (``throughput_stack_spill``, ``dr5_nack_replay``, ``reset_all``)
+     - 40
+     - 2 (``throughput_stack_spill``, ``dr5_nack_replay``)
 
 In the small build ``dr5_nack_replay`` sends only three to five
 ReadUniquePrefetch requests in a run and none meets a locked line, so its
-cover point is not reached. In the small build ``reset_all`` ends with a
-committed store of core 0 that never reached the home node, although no
-reset came after its commit.
+cover point is not reached.
+
+Before the home node granted filter entries in arrival order, the
+``filter_set_cap`` traffic hung on both builds with most seeds, because the
+lower lines of a busy filter set took every freed entry and the highest line
+never got one. The three ``filter_set_cap`` tests and seeds 1 to 12 of the
+same traffic now pass on both builds. The same change altered the run of
+``reset_all``, which now passes on both builds. In the small build it used to
+end with a committed store of core 0 that never reached the home node,
+although no reset came after its commit. That store has not been explained,
+so the test stays in the known-failure list.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

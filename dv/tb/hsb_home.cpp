@@ -299,44 +299,63 @@ void Home::write_memory(uint64_t line, const Line& data, int core, uint64_t cycl
   stored = data;
 }
 
+int Home::filter_set(uint64_t line) const { return static_cast<int>(line % static_cast<uint64_t>(config.filter_sets)); }
+
 void Home::release_filter(uint64_t line) {
   LineDir& entry = dir[line];
   if (!entry.in_filter) return;
-  auto& set = filter[static_cast<int>(line % static_cast<uint64_t>(config.filter_sets))];
+  auto& set = filter[filter_set(line)];
   set.erase(std::remove(set.begin(), set.end(), line), set.end());
   entry.in_filter = false;
 }
 
+// pending lines are visited oldest first, so the first request of a set to get here is its oldest waiter
 bool Home::reserve_filter(uint64_t line, uint64_t cycle) {
   LineDir& entry = dir[line];
   if (entry.in_filter) return true;
-  auto& set = filter[static_cast<int>(line % static_cast<uint64_t>(config.filter_sets))];
+  int index = filter_set(line);
+  if (refused_sets.count(index)) return false;
+  auto& set = filter[index];
   if (static_cast<int>(set.size()) < config.filter_ways) {
     set.push_back(line);
     entry.in_filter = true;
     return true;
   }
+  refused_sets.insert(index);
+  if (set_back_invalidation.count(index)) return false;
 
   // back-invalidate an idle line of the set, one at a time
   std::vector<uint64_t> idle;
   for (uint64_t other : set) {
     LineDir& other_entry = dir[other];
-    if (other_entry.active >= 0) {
-      if (txns[other_entry.active].type == HomeTxn::Type::Evict) return false;
-      continue;
-    }
-    if (other_entry.waiting.empty()) idle.push_back(other);
+    if (other_entry.active < 0 && other_entry.waiting.empty()) idle.push_back(other);
   }
-  if (idle.empty()) return false;
-  uint64_t victim = idle[rng.below(idle.size())];
-  claims[victim] = line;
+  uint64_t victim;
+  if (!idle.empty()) {
+    victim = idle[rng.below(idle.size())];
+  } else {
+    // no idle line: queue behind the shortest line queue so that the set still frees an entry
+    size_t shortest = SIZE_MAX;
+    std::vector<uint64_t> candidates;
+    for (uint64_t other : set) {
+      size_t length = dir[other].waiting.size();
+      if (length < shortest) candidates.clear();
+      if (length <= shortest) {
+        shortest = length;
+        candidates.push_back(other);
+      }
+    }
+    victim = candidates[rng.below(candidates.size())];
+    harness->cover["back-invalidation queued behind a busy line"]++;
+  }
   back_invalidations++;
   harness->cover["back-invalidation"]++;
-  start_evict(victim, 1, dir[victim].holders, cycle);
+  int key = start_evict(victim, 1, 0, cycle, true);
+  if (txns.count(key)) set_back_invalidation[index] = key;
   return false;
 }
 
-int Home::start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle) {
+int Home::start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle, bool back_invalidation) {
   int key = next_key++;
   HomeTxn& txn = txns[key];
   txn.type = HomeTxn::Type::Evict;
@@ -344,6 +363,7 @@ int Home::start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycl
   txn.key = key;
   txn.evict_opcode = opcode;
   txn.evict_targets = targets;
+  txn.back_invalidation = back_invalidation;
   txn.arrive_cycle = cycle;
   LineDir& entry = dir[line];
   if (entry.active >= 0 || !entry.waiting.empty()) {
@@ -402,6 +422,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         send_rsp(txn.core, 2, txn.id, cycle);
         return;
       case HomeTxn::Type::Evict:
+        if (txn.back_invalidation) txn.evict_targets = entry.holders;
         for (int c = 0; c < kCores; ++c)
           if ((txn.evict_targets & (1u << c)) && !ports[c].in_reset) send_snoop(c, txn.evict_opcode, txn.line, txn.key, cycle);
         break;
@@ -462,20 +483,12 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
     case HomeTxn::Type::WriteBack:
       break;
     case HomeTxn::Type::Evict: {
-      // the freed entry goes to the request that asked for it, so it cannot be starved
-      auto claim = claims.find(txn.line);
-      if (entry.holders == 0 && (entry.waiting.empty() || claim != claims.end())) {
-        release_filter(txn.line);
-        if (claim != claims.end()) {
-          uint64_t claimant = claim->second;
-          LineDir& claimant_entry = dir[claimant];
-          if (!claimant_entry.in_filter) {
-            filter[static_cast<int>(claimant % static_cast<uint64_t>(config.filter_sets))].push_back(claimant);
-            claimant_entry.in_filter = true;
-          }
-        }
+      // the freed entry stays free for the oldest request of the set, which takes it in the next walk
+      if (txn.back_invalidation) {
+        auto pending = set_back_invalidation.find(filter_set(txn.line));
+        if (pending != set_back_invalidation.end() && pending->second == txn.key) set_back_invalidation.erase(pending);
       }
-      if (claim != claims.end()) claims.erase(claim);
+      if (entry.holders == 0 && (entry.waiting.empty() || txn.back_invalidation)) release_filter(txn.line);
       finish(txn, cycle);
       return;
     }
@@ -598,9 +611,16 @@ void Home::step(uint64_t cycle) {
     }
   }
 
-  std::vector<uint64_t> lines(pending_lines.begin(), pending_lines.end());
+  // oldest front request first, so filter entries are granted in arrival order
+  std::vector<std::pair<int, uint64_t>> lines;
+  for (uint64_t line : pending_lines) {
+    const LineDir& entry = dir[line];
+    lines.push_back({entry.waiting.empty() ? INT32_MAX : entry.waiting.front(), line});
+  }
+  std::sort(lines.begin(), lines.end());
   pending_lines.clear();
-  for (uint64_t line : lines) {
+  refused_sets.clear();
+  for (auto& [key, line] : lines) {
     try_start(line, cycle);
     if (!dir[line].waiting.empty()) pending_lines.insert(line);
   }
@@ -740,7 +760,7 @@ void Home::home_reset(uint64_t cycle) {
     entry.second.in_filter = false;
   }
   filter.clear();
-  claims.clear();
+  set_back_invalidation.clear();
   pending_lines.clear();
 }
 

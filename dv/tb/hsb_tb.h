@@ -228,6 +228,7 @@ struct HomeTxn {
   bool done = false;
   int evict_opcode = 1;
   uint32_t evict_targets = 0;
+  bool back_invalidation = false;
   bool dataless = false;
   bool aborted = false;
   uint64_t arrive_cycle = 0;
@@ -329,7 +330,7 @@ class Home {
   void drive(int core, Vhsb_top* top, uint64_t cycle);
   void block_reset(int core, uint64_t cycle);
   void home_reset(uint64_t cycle);
-  int start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle);
+  int start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle, bool back_invalidation = false);
   void collect_all(uint64_t cycle);
   bool quiet() const;
   std::string describe() const;
@@ -347,8 +348,10 @@ class Home {
   void release_filter(uint64_t line);
   void send_data(int core, int id, int state, const Line& data, uint64_t cycle);
   void send_rsp(int core, int opcode, int id, uint64_t cycle, uint64_t extra = 0);
+  int filter_set(uint64_t line) const;
   std::set<uint64_t> pending_lines;
-  std::unordered_map<uint64_t, uint64_t> claims;
+  std::map<int, int> set_back_invalidation;
+  std::set<int> refused_sets;
 };
 
 // transaction-level tso reference

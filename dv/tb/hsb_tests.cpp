@@ -634,25 +634,33 @@ std::vector<TestCase> all_tests() {
                    }});
 
   // two groups in one snoop-filter set under the firmware cap
-  tests.push_back({"filter_set_cap", 39, [] {
-                     TestConfig config = base("filter_set_cap", 39, 10000);
-                     config.setup = [](Harness& h) {
-                       h.home.config.filter_sets = 16;
-                       h.home.config.filter_ways = 2;
-                       auto t = std::make_shared<Traffic>();
-                       for (int k = 0; k < 6; ++k) {
-                         t->shared.push_back(kSharedBase + 3 + 16 * static_cast<uint64_t>(k));
-                         t->shared.push_back(kSharedBase + 9 + 16 * static_cast<uint64_t>(k));
-                       }
-                       t->burst_rate = 0.15;
-                       t->load_rate = 0.4;
-                       t->amo_rate = 0.0;
-                       h.checker.add_lines(Pool::Shared, t->shared);
-                       use_random(h, t, 0.0);
-                     };
-                     config.finish = [](Harness& h) { require_cover(h, "back-invalidation", "snoop-filter back-invalidation"); };
-                     return config;
-                   }});
+  std::vector<std::pair<std::string, uint64_t>> filter_runs = {
+      {"filter_set_cap", 39}, {"filter_set_cap_2", 2}, {"filter_set_cap_3", 6}};
+  for (const auto& run : filter_runs) {
+    std::string name = run.first;
+    uint64_t seed = run.second;
+    tests.push_back({name, seed, [name, seed] {
+                       TestConfig config = base(name, seed, 10000);
+                       config.setup = [](Harness& h) {
+                         h.home.config.filter_sets = 16;
+                         h.home.config.filter_ways = 2;
+                         auto t = std::make_shared<Traffic>();
+                         for (int k = 0; k < 6; ++k) {
+                           t->shared.push_back(kSharedBase + 3 + 16 * static_cast<uint64_t>(k));
+                           t->shared.push_back(kSharedBase + 9 + 16 * static_cast<uint64_t>(k));
+                         }
+                         t->burst_rate = 0.15;
+                         t->load_rate = 0.4;
+                         t->amo_rate = 0.0;
+                         h.checker.add_lines(Pool::Shared, t->shared);
+                         use_random(h, t, 0.0);
+                       };
+                       config.finish = [](Harness& h) {
+                         require_cover(h, "back-invalidation", "snoop-filter back-invalidation");
+                       };
+                       return config;
+                     }});
+  }
 
   // dirty victims on the reserved write-back buffer, lock phases crossing
   tests.push_back({"wb_reserved_cross", 40, [] {
