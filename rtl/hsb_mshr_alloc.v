@@ -158,7 +158,11 @@ module hsb_mshr_alloc #(
   assign join0 = port_valid[0] && (join0_candidates != {MSHRS{1'b0}});
   assign join0_index = first_mshr(join0_candidates);
   assign join0_slot = first_slot(~entry_waiters[join0_index*WAITERS+:WAITERS]);
-  assign new0 = port_valid[0] && !join0 && (free_ordinary != {MSHRS{1'b0}});
+  // a load that cannot join the transaction on its line replays instead of queueing a second
+  // request, whose clean grant would land after that transaction had installed the line and a
+  // group had written it
+  assign new0 = port_valid[0] && !join0 && (match_port0 == {MSHRS{1'b0}})
+      && (free_ordinary != {MSHRS{1'b0}});
   assign new0_index = free_first;
 
   // port 1, sharing the entry that port 0 opens on the same line
@@ -171,7 +175,7 @@ module hsb_mshr_alloc #(
   assign join1 = port_valid[1] && !share && (join1_candidates != {MSHRS{1'b0}});
   assign join1_index = first_mshr(join1_candidates);
   assign join1_slot = first_slot(join1_open);
-  assign new1 = port_valid[1] && !share && !join1
+  assign new1 = port_valid[1] && !share && !join1 && (match_port1 == {MSHRS{1'b0}})
       && (new0 ? (free_rest != {MSHRS{1'b0}}) : (free_ordinary != {MSHRS{1'b0}}));
   assign new1_index = new0 ? free_second : free_first;
 

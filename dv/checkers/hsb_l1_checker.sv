@@ -205,6 +205,11 @@ module hsb_l1_checker #(
       tag_write_valid |-> ((tag_write_row ^ tag_read_row) & locked_tag_mask) == '0)
   else $error("a fill rewrote the tag of a locked way");
 
+  a_fill_keeps_written :
+  assert property (@(posedge clk) disable iff (rst)
+      m1_fill && m1_hit |-> !m1_hit_dirty && !m1_hit_locked)
+  else $error("a fill landed on a dirty or locked line");
+
   a_locked_not_evicted :
   assert property (@(posedge clk) disable iff (rst) fill_new_tag |-> !lock_vec[fill_entry])
   else $error("a fill took a locked way");

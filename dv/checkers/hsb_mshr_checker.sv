@@ -70,6 +70,7 @@ module hsb_mshr_checker #(
   localparam TRACKED = MSHRS + WB_BUFFERS;
   localparam [3:0] ST_FREE = 4'd0;
   localparam [3:0] ST_REQ = 4'd1;
+  localparam [3:0] ST_DROP = 4'd8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -134,6 +135,21 @@ module hsb_mshr_checker #(
     for (genvar j = i + 1; j < TRACKED; j++) begin : g_pair_inner
       a_one_per_line :
       assert property (!(line_busy[i] && line_busy[j] && (line_of[i*42+:42] == line_of[j*42+:42])));
+    end
+  end
+
+  // an entry waits in ST_REQ only behind a write-back, never behind another entry of its line
+  logic [MSHRS-1:0] entry_open;
+  for (genvar i = 0; i < MSHRS; i++) begin : g_mshr_open
+    assign entry_open[i] = (entry_state[i*4+:4] != ST_FREE) && (entry_state[i*4+:4] != ST_DROP);
+  end
+
+  for (genvar i = 0; i < MSHRS; i++) begin : g_entry_outer
+    for (genvar j = i + 1; j < MSHRS; j++) begin : g_entry_inner
+      a_one_entry_per_line :
+      assert property (!(entry_open[i] && entry_open[j]
+          && (entry_line[i*42+:42] == entry_line[j*42+:42])))
+      else $error("two MSHRs hold line %h", entry_line[i*42+:42]);
     end
   end
 
