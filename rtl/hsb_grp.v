@@ -159,6 +159,9 @@ module hsb_grp #(
   reg                         pass_reg;
   reg                         phase_reg;
   reg                         hold_reg;
+  reg                         failed_reg;
+  reg                         probe_lead_reg;
+  reg                         probe_first_reg;
 
   // ordered request
   reg                         ord_valid_reg;
@@ -276,14 +279,20 @@ module hsb_grp #(
   wire pick_valid = !node_key[0][KEY_BITS-1];
   wire [SLOT_BITS-1:0] pick_slot = node_slot[0];
 
-  // request selection, probes before locks
+  // request selection
+  // a group that follows one without a failed lock goes straight to its locks,
+  // because a lock checks ownership itself, and probes only fill cycles in which
+  // no lock may issue
+  // after a failed lock the next group probes every line first, so that its
+  // missing lines are prefetched together
   wire req_free = !req_valid_reg || l1_grp_ready;
   wire req_accept = grp_l1_valid && l1_grp_ready;
   wire probe_accept = req_accept && req_op_reg == `HSB_GOP_PROBE;
   wire probe_any = |probe_reg;
-  wire load_probe = state_run && req_free && probe_any;
-  wire load_lock = state_run && req_free && !probe_any && pick_valid && !hold_reg &&
-      !result_fail && (phase_reg || snp_park_empty);
+  wire lock_allowed = state_run && pick_valid && !hold_reg && !result_fail &&
+      (phase_reg || snp_park_empty) && !(probe_lead_reg && probe_any);
+  wire load_lock = req_free && lock_allowed;
+  wire load_probe = state_run && req_free && probe_any && !lock_allowed;
   wire load_need = kind_amo || !full_reg[pick_slot];
   wire [GROUP_LINES-1:0] load_lock_mask = load_lock ? ONE_SLOT << pick_slot : NO_SLOTS;
   wire [GROUP_LINES-1:0] accept_lock_mask = (req_accept && req_op_reg == `HSB_GOP_LOCK) ?
@@ -314,9 +323,12 @@ module hsb_grp #(
   assign grp_mshr_ord_way = ord_way_reg;
   assign grp_mshr_ord_slot = ord_slot_reg;
 
-  // every line locked and full
-  wire lines_ready = &(locked_reg | ~member) && &(merged_reg | ~need_reg | ~member) &&
-      !req_valid_reg && probe_count_reg == 0 && issued_reg == 0 && !hold_reg && !ord_wait_reg;
+  // every line locked and full, counting the result and merge of this cycle
+  wire [GROUP_LINES-1:0] locked_now = locked_reg | result_held;
+  wire [GROUP_LINES-1:0] merged_now = merged_reg | (merge ? ONE_SLOT << merge_slot : NO_SLOTS);
+  wire [GROUP_LINES-1:0] issued_now = issued_reg & ~(result_lock_done ? result_slot : NO_SLOTS);
+  wire lines_ready = &(locked_now | ~member) && &(merged_now | ~need_reg | ~member) &&
+      !req_valid_reg && probe_count_reg == 0 && issued_now == 0 && !hold_reg && !ord_wait_reg;
 
   // bulk write, port p takes slots p, p+BULK_PORTS, ...
   wire [BULK_PORTS-1:0] port_more;
@@ -423,11 +435,12 @@ module hsb_grp #(
   // per-slot progress
   always @(posedge clk) begin
     if (rst || take || state_finish) begin
-      locked_reg   <= 0;
-      issued_reg   <= 0;
-      need_reg     <= 0;
-      merged_reg   <= 0;
-      probe_reg    <= (!rst && take && sb_grp_kind == `HSB_ITEM_GROUP) ? take_member : NO_SLOTS;
+      locked_reg <= 0;
+      issued_reg <= 0;
+      need_reg <= 0;
+      merged_reg <= 0;
+      probe_reg    <= (!rst && take && sb_grp_kind == `HSB_ITEM_GROUP && probe_first_reg) ?
+          take_member : NO_SLOTS;
       prefetch_reg <= 0;
     end else begin
       locked_reg <= locked_reg | result_held;
@@ -437,7 +450,8 @@ module hsb_grp #(
         need_reg <= load_need ? need_reg | load_lock_mask : need_reg & ~load_lock_mask;
       if (merge) merged_reg <= merged_reg | (ONE_SLOT << merge_slot);
       if (result_fail) probe_reg <= kind_amo ? 0 : member & ~locked_reg & ~result_slot;
-      else if (load_probe) probe_reg <= probe_reg & ~(ONE_SLOT << probe_slot);
+      else
+        probe_reg <= probe_reg & ~(load_probe ? ONE_SLOT << probe_slot : NO_SLOTS) & ~load_lock_mask;
       if (!state_run) prefetch_reg <= 0;
       else prefetch_reg <= (prefetch_reg | prefetch_set) & ~prefetch_accept_mask & ~prefetch_stop;
     end
@@ -454,6 +468,9 @@ module hsb_grp #(
       pass_reg        <= 1'b0;
       phase_reg       <= 1'b0;
       hold_reg        <= 1'b0;
+      failed_reg      <= 1'b0;
+      probe_lead_reg  <= 1'b0;
+      probe_first_reg <= 1'b0;
       probe_count_reg <= 0;
     end else begin
       if (load_probe) begin
@@ -477,6 +494,15 @@ module hsb_grp #(
 
       if (take) phase_reg <= 1'b0;
       else if (load_lock) phase_reg <= 1'b1;
+
+      // probe policy
+      if (take) begin
+        failed_reg     <= 1'b0;
+        probe_lead_reg <= probe_first_reg;
+      end else if (result_fail) begin
+        failed_reg <= 1'b1;
+      end
+      if (state_finish && !kind_fence) probe_first_reg <= failed_reg;
 
       if (result_fail) hold_reg <= 1'b1;
       else if (!ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending)

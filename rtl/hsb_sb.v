@@ -79,7 +79,7 @@ module hsb_sb #(
   localparam [COUNT_BITS-1:0] GROUP_LIMIT = GROUP_LIMIT_WIDE[COUNT_BITS-1:0];
 
   // youngest set bit, where the entries below the tail are the younger segment
-  function [N-1:0] youngest;
+  function automatic [N-1:0] youngest;
     input [N-1:0] candidates;
     input [IDX_BITS-1:0] tail;
     reg [N-1:0] below;
@@ -95,7 +95,7 @@ module hsb_sb #(
     end
   endfunction
 
-  function [IDX_BITS-1:0] encode;
+  function automatic [IDX_BITS-1:0] encode;
     input [N-1:0] onehot;
     integer i;
     begin
@@ -104,7 +104,7 @@ module hsb_sb #(
     end
   endfunction
 
-  function [IDX_BITS-1:0] select_index;
+  function automatic [IDX_BITS-1:0] select_index;
     input [N-1:0] onehot;
     input [N*IDX_BITS-1:0] values;
     integer i;
@@ -115,7 +115,7 @@ module hsb_sb #(
     end
   endfunction
 
-  function [7:0] byte_mask;
+  function automatic [7:0] byte_mask;
     input [1:0] size;
     input [2:0] offset;
     begin
@@ -156,6 +156,7 @@ module hsb_sb #(
   reg                         barrier_valid_reg;
   reg  [        IDX_BITS-1:0] barrier_reg;
   reg  [                15:0] timer_reg;
+  reg                         above_reg;
   reg  [    8+EPOCH_BITS-1:0] config_reg;
   reg                         seal_request_reg;
 
@@ -346,20 +347,25 @@ module hsb_sb #(
   // seal requests that apply ahead of lane 0
   wire config_change = config_now != config_reg;
   wire timer_expired = open_count_reg != {COUNT_BITS{1'b0}} && timer_reg >= cfg_drain_timer;
-  wire watermark_hit = count_reg >= cfg_watermark;
+  // occupancy seals once as it reaches the watermark, because a level trigger would
+  // seal every store into its own group while the sb stays above it
+  wire above_watermark = count_reg >= cfg_watermark;
+  wire watermark_hit = above_watermark && !above_reg;
   wire region_full = open_count_reg >= GROUP_LIMIT;
   wire store0 = in_valid_reg[0] && in_kind_reg[1:0] == `HSB_KIND_STORE;
   wire item0 = in_valid_reg[0] && in_kind_reg[1:0] != `HSB_KIND_STORE;
   wire seal_early = cfg_seal_req || seal_request_reg || config_change || timer_expired ||
-      watermark_hit || region_full || item0;
+      watermark_hit || item0;
 
   // lane 0
   wire merge_ok0 = mode_groups ? |(line_target[0] & mergeable) :
       mode_youngest && |(line_target[0] & youngest_entry & open_entry);
   wire merge0 = store0 && !seal_early && merge_ok0;
   wire refuse0 = store0 && !seal_early && mode_merge && |(line_target[0] & open_entry) && !merge_ok0;
+  // a full region is sealed only by a store that needs a new entry
+  wire limit0 = store0 && !seal_early && !merge_ok0 && region_full;
   wire create0 = in_valid_reg[0] && !merge0;
-  wire seal_a = seal_early || refuse0;
+  wire seal_a = seal_early || refuse0 || limit0;
   wire conflict0 = store0 && create0 && !seal_a && |(rank_target[0] & open_entry);
   wire [IDX_BITS-1:0] slot0 = tail_reg;
   wire [IDX_BITS-1:0] join0 = select_index(line_target[0], first_reg);
@@ -599,6 +605,7 @@ module hsb_sb #(
       barrier_valid_reg <= 1'b0;
       barrier_reg <= {IDX_BITS{1'b0}};
       timer_reg <= 16'd0;
+      above_reg <= 1'b0;
       config_reg <= {(8 + EPOCH_BITS) {1'b0}};
       seal_request_reg <= 1'b0;
       fresh_valid_reg <= {LANES{1'b0}};
@@ -619,6 +626,7 @@ module hsb_sb #(
       if (open_after1 == {COUNT_BITS{1'b0}}) timer_reg <= 16'd0;
       else if (region_restart) timer_reg <= 16'd1;
       else if (timer_reg != 16'hffff) timer_reg <= timer_reg + 16'd1;
+      above_reg <= above_watermark;
       config_reg <= config_now;
       seal_request_reg <= fwd_sb_seal;
       fresh_valid_reg <= {store1 && create1, store0 && create0};

@@ -97,6 +97,7 @@ public:
     bool amo_in_flight = false;
 
     // sequencer emulation
+    int done_delay_min = 0;
     int done_delay_max = 6;
     int grp_state = 0;
     int grp_count = 0;
@@ -276,7 +277,7 @@ public:
                     return;
                 }
                 grp_state = 3;
-                grp_wait = (int)roll(done_delay_max + 1);
+                grp_wait = done_delay_min + (int)roll(done_delay_max - done_delay_min + 1);
             }
             return;
         }
@@ -310,7 +311,7 @@ public:
             grp_step += kBulkPorts;
             if (grp_step >= grp_count) {
                 grp_state = 3;
-                grp_wait = (int)roll(done_delay_max + 1);
+                grp_wait = done_delay_min + (int)roll(done_delay_max - done_delay_min + 1);
             }
             return;
         }
@@ -588,6 +589,37 @@ static void test_four_lines() {
     report("four_line_stream", bench.result, text);
 }
 
+// Sequential 8-byte stores with a slow drain keep the SB above the watermark.
+// Reaching the watermark must seal once, not every store into its own entry.
+static void test_sequential_watermark() {
+    Bench bench(4);
+    bench.model.cfg.mode = MODE_GROUPS;
+    bench.model.cfg.drain_timer = 64;
+    bench.model.cfg.watermark = SB_ENTRIES * 3 / 4;
+    bench.reset(3);
+    bench.search_percent = 0;
+    bench.fwd_seal_percent = 0;
+    bench.valid_percent = 100;
+    bench.done_delay_min = 60;
+    bench.done_delay_max = 60;
+    const int total = 1024;
+    for (int k = 0; k < total; k++)
+        bench.queue.push_back(store(0x6000 + (uint64_t)(k / 8 % 128), 8 * (k % 8), 3, 0x0101010101010101ull * (uint64_t)k));
+    long cycles = 0;
+    while (!bench.queue.empty() && cycles < 100 * total) {
+        bench.step(true);
+        cycles++;
+    }
+    bench.drain(SB_ENTRIES * 200);
+    char text[160];
+    snprintf(text, sizeof text, "lines %ld groups %ld for %d stores (%.2f stores a cycle)", bench.lines_drained,
+             bench.groups_drained, total, (double)total / cycles);
+    // every seal may split one line, so a group can add one line to the eight stores a line
+    if (bench.lines_drained * 4 > total) bench.result.fail(std::string("stores stopped merging: ") + text);
+    if (bench.groups_drained * 2 > bench.lines_drained) bench.result.fail(std::string("groups of few lines: ") + text);
+    report("sequential_at_watermark", bench.result, text);
+}
+
 // random streams in one mode
 static void test_random(const std::string& name, int mode, int narrow, int rank_bits, uint64_t seed, int ops,
                         bool conflicts) {
@@ -703,6 +735,7 @@ int main(int argc, char** argv) {
     test_dr1();
     test_pair();
     test_four_lines();
+    test_sequential_watermark();
     for (uint64_t seed = 11; seed < 14; seed++) {
         test_random("random_none_" + std::to_string(seed), MODE_NONE, 0, 8, seed, 1500, true);
         test_random("random_youngest_" + std::to_string(seed), MODE_YOUNGEST, 0, 8, seed, 1500, true);
