@@ -609,8 +609,8 @@ returns zero.
      - WATERMARK
      - RW
      - 3/4 of ``SB_ENTRIES``
-     - SB occupancy that seals the open region; 0 and values above
-       ``SB_ENTRIES`` are refused
+     - SB occupancy at which the open region is sealed, once as the
+       occupancy reaches it; 0 and values above ``SB_ENTRIES`` are refused
    * - 0x014
      - WAY_ENABLE
      - RW

@@ -327,9 +327,12 @@ Group sequencer
 ---------------
 
 ``hsb_grp`` takes the head item. For a group it reads the lines' ranks
-(``line[cfg_rank_bits-1:0]``), probes each line, prefetches the lines that are
-not owned, waits for ``snp_park_empty``, then locks in ascending rank,
-issuing locks for owned lines one a cycle. After a failed lock it sends the
+(``line[cfg_rank_bits-1:0]``), waits for ``snp_park_empty``, then locks in
+ascending rank, issuing locks one a cycle; a lock checks ownership itself.
+Probes fill only the cycles in which no lock may issue. After a group whose
+lock failed, the next group first probes every line and prefetches the lines
+that are not owned, so that its missing lines are requested together; its
+locks do not wait for the probe results. After a failed lock it sends the
 ordered request on the reserved MSHR (Upgrade when the lock failed in S, with
 the pinned way; ReadUnique otherwise), probes again and prefetches the
 remaining unowned lines, and continues after the locked install. Merge data
