@@ -24,7 +24,7 @@ def apply(row, tree):
 
 
 def run_row(row, work, jobs):
-    tree = os.path.join(work, row["id"])
+    tree = os.path.abspath(os.path.join(work, row["id"]))
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for item in ("rtl", "dv", "Makefile"):
@@ -35,14 +35,19 @@ def run_row(row, work, jobs):
             shutil.copy(source, os.path.join(tree, item))
     if not apply(row, tree):
         return "line gone"
-    binary = os.path.join("out", BINARY[row["test"]])
+    # a test column of the form top:NAME runs named top-level tests only
+    test_kind, _, test_names = row["test"].partition(":")
+    binary = os.path.join("out", BINARY[test_kind])
     build = subprocess.run(["make", "-C", tree, "BUILD=out", "JOBS=%d" % jobs, binary],
                            capture_output=True, text=True)
     if build.returncode != 0:
         return "no build"
     try:
-        test = subprocess.run([os.path.join(tree, binary)], capture_output=True,
-                              text=True, timeout=900, cwd=tree)
+        command = [os.path.join(tree, binary)]
+        if test_names:
+            command += ["+verilator+rand+reset+2", "--jobs", "2", "--log",
+                        os.path.join(tree, "out", "logs")] + test_names.split(",")
+        test = subprocess.run(command, capture_output=True, text=True, timeout=900, cwd=tree)
     except subprocess.TimeoutExpired:
         return "survived (time-out is no kill)"
     summary = [line for line in test.stdout.splitlines() if SUMMARY.match(line)]

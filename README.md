@@ -93,6 +93,61 @@ and runs it. `make model` runs the Murphi models (outside CI).
 
 ## Measured results
 
-No figure has been measured yet.
+Every figure below was measured by `make test` (the top-level and unit
+testbenches it builds), on the build named. Targets are those of the
+requirements.
+
+| figure | target | large | small |
+|---|---|---|---|
+| committed stores a cycle, sequential 8-byte stores, all lines owned, group mode | 1.9 / 0.95 | 2.000 | 1.000 |
+| committed stores a cycle, 8-byte stores cycling over four lines | 1.9 / 0.95 | 2.000 | 1.000 |
+| committed stores a cycle, stack-spill bursts | 1.9 / 0.95 | 2.000 | 1.000 |
+| committed stores a cycle, each store to a different line | none | 0.571 | 0.444 |
+| stores per data-array line write, four-line stream, group mode, reset drain timer and watermark | at least 8 | 31.7 | 16.0 |
+| stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
+
+The store streams are the top-level tests `throughput_*` and `write_count_*`
+(see the verification chapter for how they measure). The 12-cycle answer
+limit for a snoop to an unlocked line is asserted by the bound snoop checker
+in every top-level test; the testbench's own latency figure at the ports
+cannot tell parked snoops apart and is not a measure of that limit. Way and
+modulus changes, synthesis and layout have not been measured.
 
 ## Known issues
+
+Each line gives the issue and its reason. Known test failures are also
+listed, one per line, in `dv/tests/cases/known_failures.txt`.
+
+- Reconfiguration while running is not built: WAY_ENABLE writes are refused
+  and RANK_CAP is accepted only in narrow mode, so the epoch sequence, the way
+  walk and the 2,000-cycle change target are not there yet.
+- `dr5_nack_replay` fails on both builds: its cover point (a ReadUniquePrefetch
+  Nacked while a load waits on it) is not reached, because the sequencer sends
+  prefetches mainly for groups that follow a failed lock.
+- Ordinary fills wait outside the maintenance pipeline for a free write-back
+  buffer. Analysis with the protocol model found that two blocks could then
+  wait on each other's completion acknowledgements through their ordinary
+  buffers; no run has shown it. The fix is to let such a fill take a clean or
+  invalid way, or complete without allocating.
+- The message model's passing configuration took 311 s on a loaded machine,
+  over the five-minute budget. It checks four lines and one operation per
+  block; the reserved write-back buffer deadlock was not reproduced by a model
+  run, and the pipeline model's liveness check is left out because it does not
+  finish in time.
+- Synthesis and timing at 400 MHz have not been run to completion. The SQ
+  search is one cycle over 64 entries per load port and is the largest timing
+  risk.
+- The coverage and formal targets do not exist yet. Mutants run in CI for
+  hsb_sb and hsb_grp only (10 of the 30 rows); the other rows wait for their
+  units' own tests.
+- Stores that each touch a different line drain at 0.571 (large) and 0.444
+  (small) stores a cycle, below the architecture's estimate of about one line
+  a cycle; the sequencer still spends a finish and an idle cycle per group.
+- The TSO checker leaves out of the coherence order a store that became
+  visible inside its own block and was then lost with the dirty line in a
+  reset, so loads of such bytes after a reset are checked less strictly.
+- A fill that finds its line already present rewrites it in place; an
+  assertion now guards against a dirty or locked line, but the pipeline does
+  not refuse such a fill itself. The MSHR's wait-on-another-MSHR logic is no
+  longer used and is still in the RTL.
+- hsb_sb.v and hsb_mshr.v are past 600 lines of logic and are not split yet.
