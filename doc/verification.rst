@@ -267,8 +267,14 @@ reported as known and not counted.
      - the set is filled by loads while an Upgrade waits 150 extra cycles;
        requires a dataless grant
      - both
-   * - ``dr5_nack_replay``
-     - loads join a prefetch that is nacked; requires a Nack
+   * - ``dr5_nack_replay``, ``_2``
+     - core 1 writes groups over four lines L and a line of higher rank that
+       core 2 keeps taking, so its lock phase holds L while it waits. Cores 0
+       and 3 write groups that start with a line of lower rank that core 2
+       also takes, so their lock fails and they prefetch L, and they load
+       L with staggered delays. Home latency 8 to 24 cycles, seeds 35 and 5.
+       Requires a Nack and a load, accepted between a prefetch of its line
+       and the Nack, that gets reason 7 on the miss-return lanes
      - both
    * - ``dr6_firmware_cap``
      - random traffic, one block reset alone; its firmware checks narrow mode
@@ -399,25 +405,32 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - passed
      - failed
    * - large, every test
-     - 41
-     - 1 (``throughput_sequential``)
+     - 43
+     - 0
    * - small, every test
-     - 40
-     - 2 (``throughput_stack_spill``, ``dr5_nack_replay``)
+     - 43
+     - 0
 
-In the small build ``dr5_nack_replay`` sends only three to five
-ReadUniquePrefetch requests in a run and none meets a locked line, so its
-cover point is not reached.
+A block sends ReadUniquePrefetch mainly after a lock of its group has
+failed, for the group's other lines that it does not own. The DR5 tests
+therefore make the lock fail on purpose, and in both builds each run sends
+about 250 prefetches, of which 50 to 65 are Nacked. The large build counts
+19 and 22 loads replayed after a Nack, the small build 9 and 4. Seeds 1 to 4
+and 6 to 9 of the same tests reached both cover points on both builds, with
+at least 16 such loads per run in the large build and at least 4 in the small
+one.
 
 Before the home node granted filter entries in arrival order, the
 ``filter_set_cap`` traffic hung on both builds with most seeds, because the
 lower lines of a busy filter set took every freed entry and the highest line
 never got one. The three ``filter_set_cap`` tests and seeds 1 to 12 of the
-same traffic now pass on both builds. The same change altered the run of
-``reset_all``, which now passes on both builds. In the small build it used to
-end with a committed store of core 0 that never reached the home node,
-although no reset came after its commit. That store has not been explained,
-so the test stays in the known-failure list.
+same traffic now pass on both builds. In the small build ``reset_all`` used
+to end with a committed store of core 0 that never reached the home node. The
+cause was in the design: a load miss opened a second transaction on a line
+whose ordered request was still installing, and its clean grant later
+overwrote the line that the group had written. A load that cannot join the
+open transaction of its line now replays, and ``reset_all`` passes on both
+builds.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -435,7 +448,7 @@ cores.
      - small
    * - ``throughput_sequential``
      - 1.9 large, 0.95 small
-     - 0.100 (missed)
+     - 2.000
      - 1.000
    * - ``throughput_four_lines``
      - 1.9 large, 0.95 small
@@ -444,11 +457,11 @@ cores.
    * - ``throughput_stack_spill``
      - 1.9 large, 0.95 small
      - 2.000
-     - 0.100 (missed)
+     - 1.000
    * - ``throughput_distinct_lines``
      - none
-     - 0.167
-     - 0.100
+     - 0.571
+     - 0.444
    * - ``write_count_groups``
      - at least 8 stores a write
      - 31.7
@@ -461,12 +474,6 @@ cores.
      - none
      - 1.0
      - 1.0
-
-Both missed targets follow one pattern. The stream starts at or near the
-full rate, and after 700 to 2,500 stores almost every store becomes a group
-of its own with one lock and one line write, and the core commits exactly 50
-stores in every 500 cycles until the stream ends. The same ten cycles a store
-is the rate of mode 0 and of the distinct-line stream in the small build.
 
 Not covered
 -----------

@@ -62,6 +62,15 @@ void Core::handle_load_response(int tag, int reason, uint64_t data, uint64_t cyc
   tags[tag] = nullptr;
   counters.replay[reason & 7]++;
   if (miss) counters.mret++;
+
+  // a miss accepted while a prefetch of its line was out, replayed after its nack
+  if (miss && reason == 7)
+    for (const NackedPrefetch& nack : harness->home.ports[id].nacked_prefetches)
+      if (nack.line == tag_line[tag] && nack.request_cycle <= tag_accept_cycle[tag] &&
+          tag_accept_cycle[tag] < nack.nack_cycle) {
+        harness->cover["load waiting on a nacked prefetch replayed"]++;
+        break;
+      }
   if (!instr) return;
   instr->in_flight = false;
   if (reason == 0) {
@@ -89,6 +98,8 @@ void Core::sample(uint64_t cycle) {
       if (kTrace)
         std::printf("%lu core %d port %d load accepted tag %d addr %lx size %d bound %d\n", (unsigned long)cycle, id, p,
                     port_tag[p], (unsigned long)instr->addr, instr->size, instr->sq_bound);
+      tag_line[port_tag[p]] = instr->addr >> 6;
+      tag_accept_cycle[port_tag[p]] = cycle;
       instr->on_port = false;
       instr->in_flight = true;
       port_load[p] = nullptr;

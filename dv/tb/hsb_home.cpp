@@ -207,7 +207,13 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     auto it = port.txns.find(msg.id);
     if (it != port.txns.end()) {
       if (msg.opcode == 0) it->second.granted = true;
-      if (msg.opcode == 1) port.txns.erase(it);
+      if (msg.opcode == 1) {
+        if (it->second.opcode == 3) {
+          port.nacked_prefetches.push_back({it->second.line, it->second.start_cycle, cycle});
+          if (port.nacked_prefetches.size() > 64) port.nacked_prefetches.pop_front();
+        }
+        port.txns.erase(it);
+      }
       if (msg.opcode == 2) it->second.go_ahead = true;
     }
     port.rsp.pop_front();
@@ -704,6 +710,7 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.rsp.clear();
   port.rdat.clear();
   port.snp.clear();
+  port.nacked_prefetches.clear();
   port.rsp_valid = port.rdat_valid = port.snp_valid = false;
   port.req_hold = port.srsp_hold = port.wdat_hold = false;
   port.wdat_beat = 0;

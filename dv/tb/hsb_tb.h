@@ -151,6 +151,8 @@ class Core {
   std::array<bool, 256> tag_busy{};
   std::array<Instr*, 2> port_load{};
   std::array<int, 2> port_tag{};
+  std::array<uint64_t, 256> tag_line{};
+  std::array<uint64_t, 256> tag_accept_cycle{};
   bool flush_now = false;
   int alloc_count_now = 0;
   std::unique_ptr<Instr> pending;
@@ -265,6 +267,12 @@ struct InMsg {
   Line data{};
 };
 
+struct NackedPrefetch {
+  uint64_t line = 0;
+  uint64_t request_cycle = 0;
+  uint64_t nack_cycle = 0;
+};
+
 struct Port {
   std::deque<OutMsg> rsp;
   std::deque<OutMsg> rdat;
@@ -304,6 +312,7 @@ struct Port {
   uint64_t snoops_answered = 0;
   uint64_t snoops_nacked = 0;
   uint64_t srsp_stall_cycles = 0;
+  std::deque<NackedPrefetch> nacked_prefetches;
 };
 
 class Home {

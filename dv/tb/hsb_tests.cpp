@@ -220,6 +220,59 @@ void mode_traffic(Harness& h) {
   h.home.config.snoop_rate = 0.02;
 }
 
+// dr5: core 1 keeps lines L locked while its group waits for a stolen line g of higher rank.
+// cores 0 and 3 fail their lock on a stolen line f of lower rank, so they prefetch L while
+// core 1 holds them, and load core 1's words of L so that the loads join the prefetches.
+TestConfig nack_replay_test(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 12000);
+  config.setup = [](Harness& h) {
+    constexpr int kLocked = 4;
+    uint64_t f = kSharedBase + 0x500;
+    uint64_t g = kSharedBase + 0x50c;
+    std::vector<uint64_t> locked;
+    for (int i = 0; i < kLocked; ++i) locked.push_back(f + 1 + static_cast<uint64_t>(i));
+    std::vector<uint64_t> all = locked;
+    all.push_back(f);
+    all.push_back(g);
+    h.checker.add_lines(Pool::Shared, all);
+
+    std::vector<Instr> holder;
+    for (uint64_t word = 0; word < 2; ++word) {
+      for (uint64_t line : locked) holder.push_back(store((line << 6) + 8 * word));
+      holder.push_back(store((g << 6) + 8 * word));
+    }
+    h.cores[1].generator = loop_generator(holder, 100000);
+
+    h.cores[2].generator = loop_generator({store((g << 6) + 16), store((f << 6) + 16), load((g << 6) + 40)}, 100000);
+
+    for (int c : {0, 3}) {
+      uint64_t offset = c == 0 ? 24 : 32;
+      std::vector<Instr> prefetcher = {store((f << 6) + offset)};
+      for (uint64_t line : locked) prefetcher.push_back(store((line << 6) + offset));
+      prefetcher.push_back(store((f << 6) + offset + 16));
+      // staggered loads keep issuing while a full store queue holds up dispatch
+      for (int pass = 0; pass < 3; ++pass)
+        for (int i = 0; i < kLocked; ++i) {
+          prefetcher.push_back(load((locked[static_cast<size_t>(i)] << 6) + 8 * static_cast<uint64_t>(pass % 2)));
+          prefetcher.back().issue_delay = 9 * (pass * kLocked + i);
+        }
+      h.cores[c].generator = loop_generator(prefetcher, 100000);
+      h.cores[c].load_port_rate = 1.0;
+    }
+
+    h.home.config.min_latency = 8;
+    h.home.config.max_latency = 24;
+  };
+  config.finish = [](Harness& h) {
+    h.note("prefetches " + std::to_string(h.cover["request opcode 3"]) + ", nacked " +
+           std::to_string(h.cover["prefetch nacked"]) + ", loads replayed after a nack " +
+           std::to_string(h.cover["load waiting on a nacked prefetch replayed"]));
+    require_cover(h, "prefetch nacked", "ReadUniquePrefetch nacked");
+    require_cover(h, "load waiting on a nacked prefetch replayed", "load waiting on a nacked prefetch replayed");
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -523,24 +576,11 @@ std::vector<TestCase> all_tests() {
                    }});
 
   // dr5: loads joined to a prefetch that is nacked
-  tests.push_back({"dr5_nack_replay", 35, [] {
-                     TestConfig config = base("dr5_nack_replay", 35, 12000);
-                     config.setup = [](Harness& h) {
-                       uint64_t x = kSharedBase + 0x500;
-                       uint64_t y = kSharedBase + 0x503;
-                       uint64_t w = kSharedBase + 0x507;
-                       h.checker.add_lines(Pool::Shared, {x, y, w});
-                       h.cores[1].generator =
-                           loop_generator({store(x << 6), store(y << 6), store((x << 6) + 8), store((y << 6) + 8)}, 100000);
-                       h.cores[0].generator =
-                           loop_generator({store(w << 6), store((x << 6) + 16), load((x << 6) + 16), load(x << 6), store((w << 6) + 8)},
-                                          100000);
-                       h.cores[2].generator = loop_generator({store(y << 6), store((x << 6) + 24), load(x << 6)}, 100000);
-                     };
-                     config.active_cores = 0x7;
-                     config.finish = [](Harness& h) { require_cover(h, "prefetch nacked", "ReadUniquePrefetch nacked"); };
-                     return config;
-                   }});
+  for (const auto& run : std::vector<std::pair<std::string, uint64_t>>{{"dr5_nack_replay", 35}, {"dr5_nack_replay_2", 5}}) {
+    std::string name = run.first;
+    uint64_t seed = run.second;
+    tests.push_back({name, seed, [name, seed] { return nack_replay_test(name, seed); }});
+  }
 
   // dr6: firmware cap procedure and narrow mode after a reset alone
   tests.push_back({"dr6_firmware_cap", 36, [] {
