@@ -121,9 +121,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - Reconfiguration while running is not built: WAY_ENABLE writes are refused
   and RANK_CAP is accepted only in narrow mode, so the epoch sequence, the way
   walk and the 2,000-cycle change target are not there yet.
-- `dr5_nack_replay` fails on both builds: its cover point (a ReadUniquePrefetch
-  Nacked while a load waits on it) is not reached, because the sequencer sends
-  prefetches mainly for groups that follow a failed lock.
+- The sequencer sends ownership prefetches mainly for groups that follow a
+  failed lock, so a lock phase on lines that are not owned still takes them
+  one by one on the reserved MSHR in other cases.
 - Ordinary fills wait outside the maintenance pipeline for a free write-back
   buffer. Analysis with the protocol model found that two blocks could then
   wait on each other's completion acknowledgements through their ordinary
