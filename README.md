@@ -95,7 +95,7 @@ and runs it. `make model` runs the Murphi models (outside CI).
 
 Every figure below was measured by `make test` (the top-level and unit
 testbenches it builds), on the build named. Targets are those of the
-requirements.
+requirements of the block.
 
 | figure | target | large | small |
 |---|---|---|---|
