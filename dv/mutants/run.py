@@ -71,11 +71,17 @@ def main():
         return 1
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        results = list(pool.map(lambda row: run_row(row, args.work, args.jobs), rows))
-    for row, result in zip(rows, results):
+        futures = {pool.submit(run_row, row, args.work, args.jobs): row for row in rows}
+        results = []
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            results.append((row, future.result()))
+            print("%s %s %s: %s" % (row["id"], row["unit"], row["test"], results[-1][1]),
+                  flush=True)
+    for row, result in sorted(results, key=lambda item: item[0]["id"]):
         waived = bool(row["waiver"]) and result.startswith("survived")
-        print("%s %s %s: %s%s" % (row["id"], row["unit"], row["test"], result,
-                                  " (waived: %s)" % row["waiver"] if waived else ""))
+        if waived:
+            print("%s waived: %s" % (row["id"], row["waiver"]))
         if result == "killed" or waived:
             killed += 1
         else:

@@ -83,6 +83,7 @@ struct Search {
 // the testbench plays the store queue, the load pipeline and the group sequencer
 class Bench {
 public:
+    static constexpr long kCycleLimit = 500000;
     std::unique_ptr<VerilatedContext> context;
     std::unique_ptr<Vhsb_sb> dut;
     SbModel model{GROUP_LINES};
@@ -142,6 +143,12 @@ public:
         dut->clk = 0;
         dut->eval();
         cycle++;
+        // cycle watchdog: every test here ends far below this bound
+        if (cycle > kCycleLimit) {
+            printf("FAIL cycle watchdog: a test ran past %ld cycles\n", kCycleLimit);
+            printf("0 passed, 1 failed\n");
+            exit(1);
+        }
     }
 
     void reset(int cycles) {
