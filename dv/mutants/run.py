@@ -9,7 +9,7 @@ import sys
 
 TABLE = "dv/mutants/mutants.tsv"
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
-BINARY = {"sb": "sb-large/tb_sb", "grp": "grp-large/tb_grp", "top": "top-large/tb_top"}
+BINARY = {"sb": "sb-large/tb_sb", "grp": "grp-large/tb_grp", "top": "top-large/hsb_tb"}
 
 
 def apply(row, tree):
