@@ -138,8 +138,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   search is one cycle over 64 entries per load port and is the largest timing
   risk.
 - The coverage and formal targets do not exist yet. Mutants run in CI for
-  hsb_sb and hsb_grp only (10 of the 30 rows); the other rows wait for their
-  units' own tests.
+  hsb_sb and hsb_grp only (10 of the 30 rows of `dv/mutants/mutants.tsv`);
+  nine are killed and one (M11) is waived as equivalent by reading, without an
+  eqy proof. The other rows wait for their units' own tests.
 - Stores that each touch a different line drain at 0.571 (large) and 0.444
   (small) stores a cycle, below the architecture's estimate of about one line
   a cycle; the sequencer still spends a finish and an idle cycle per group.
