@@ -722,6 +722,14 @@ mode; old-epoch groups drain under their own M; the way walk writes back and
 invalidates the disabled way; STATUS reports done; after every hart reports
 done, firmware repartitions the snoop filter and writes COMMIT on every hart.
 
+The way walk has to write back up to one dirty line per set of the disabled
+way within the change budget of 2,000 cycles, about 700 of which are left for
+the walk. One write-back holds its buffer from the WriteBack request through
+the go-ahead to the last data beat, so the walk will keep several write-back
+buffers of its own and overlap their write-backs, and the L2 side must give
+the go-ahead of a write-back within a stated number of cycles. Both numbers
+are fixed together with the walk.
+
 Errors
 ------
 

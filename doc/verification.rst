@@ -479,7 +479,11 @@ Not covered
 -----------
 
 * Way disable and a change of the rank modulus while running (the
-  specification refuses WAY_ENABLE writes in this release).
+  specification refuses WAY_ENABLE writes in this release). When they are
+  built, the reconfiguration test must disable a way whose every line is
+  dirty, under full store and snoop traffic, with the home node's go-ahead
+  latency at the largest value the specification allows, and check the
+  2,000-cycle budget.
 * DRAIN_TIMER and WATERMARK values other than their reset values under
   traffic. Their registers are tested, their effect on sealing is not.
 * A read of CONTROL, which the register table does not define.
