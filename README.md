@@ -134,9 +134,14 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   block; the reserved write-back buffer deadlock was not reproduced by a model
   run, and the pipeline model's liveness check is left out because it does not
   finish in time.
-- Synthesis and timing at 400 MHz have not been run to completion. The SQ
-  search is one cycle over 64 entries per load port and is the largest timing
-  risk.
+- There is no `make synth` or `make pnr` yet, and no timing figure. Trial
+  runs of the flow on single units found setup paths that miss 400 MHz at the
+  slow corner: the load-miss accept decision in hsb_mshr (line compare against
+  every MSHR in the request cycle) and the notice line in hsb_l1 (way enables
+  through victim choice to the output without a register). The forwarding
+  searches of hsb_sb index the whole entry array with variable offsets, which
+  makes synthesis very slow, and the one-cycle SQ search over 64 entries per
+  load port is a further timing risk.
 - The coverage and formal targets do not exist yet. Mutants run in CI for
   hsb_sb and hsb_grp only (10 of the 30 rows of `dv/mutants/mutants.tsv`);
   nine are killed and one (M11) is waived as equivalent by reading, without an
