@@ -88,8 +88,9 @@ the same RTL with the overrides in the Makefile (`G_small`).
 
 ## Running
 
-`make lint elab test` is the test command; `.ci/run` installs what it needs
-and runs it. `make model` runs the Murphi models (outside CI).
+`make lint elab test` is the test command; `.ci/run` installs what it needs,
+runs it and then runs `make mutants` (the mutant rows of the units whose own
+tests pass). `make model` runs the Murphi models, outside CI.
 
 ## Measured results
 
