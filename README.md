@@ -148,8 +148,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   nine are killed and one (M11) is waived as equivalent by reading, without an
   eqy proof. The other rows wait for their units' own tests.
 - Stores that each touch a different line drain at 0.571 (large) and 0.444
-  (small) stores a cycle, below the architecture's estimate of about one line
-  a cycle; the sequencer still spends a finish and an idle cycle per group.
+  (small) stores a cycle, below the one line a cycle that lock ops issued one
+  a cycle would allow; the sequencer still spends a finish and an idle cycle
+  per group.
 - The TSO checker leaves out of the coherence order a store that became
   visible inside its own block and was then lost with the dirty line in a
   reset, so loads of such bytes after a reset are checked less strictly.
