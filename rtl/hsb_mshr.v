@@ -149,7 +149,6 @@ module hsb_mshr #(
   reg  [                     MSHRS-1:0] grant_e_reg;
   reg  [                     MSHRS-1:0] dataless_reg;
   reg  [         MSHRS*WB_IDX_BITS-1:0] wb_index_reg;
-  reg  [               MSHRS*MSHRS-1:0] dep_mshr_reg;
   reg  [          MSHRS*WB_BUFFERS-1:0] dep_wb_reg;
   reg  [             MSHRS*WAITERS-1:0] waiter_valid_reg;
   reg  [MSHRS*WAITERS*LOAD_ID_BITS-1:0] waiter_id_reg;
@@ -226,14 +225,12 @@ module hsb_mshr #(
       assign entry_data_ok[i] = (state == ST_RETURN) && !dataless_reg[i];
       assign entry_fill[i] = state == ST_FILL;
       assign entry_ack[i] = state == ST_ACK;
-      assign entry_send[i] = (state == ST_REQ) && (dep_mshr_reg[i*MSHRS+:MSHRS] == {MSHRS{1'b0}})
+      assign entry_send[i] = (state == ST_REQ)
           && (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] == {WB_BUFFERS{1'b0}});
     end
   endgenerate
 
   // load miss allocation and joins
-  wire [       MSHRS-1:0] port0_mshr_dep;
-  wire [       MSHRS-1:0] port1_mshr_dep;
   wire [  WB_BUFFERS-1:0] port0_wb_dep;
   wire [  WB_BUFFERS-1:0] port1_wb_dep;
   wire                    join0;
@@ -275,8 +272,6 @@ module hsb_mshr #(
       .pf_line         (grp_mshr_pf_line),
       .ord_valid       (grp_mshr_ord_valid),
       .ord_line        (grp_mshr_ord_line),
-      .port0_mshr_dep  (port0_mshr_dep),
-      .port1_mshr_dep  (port1_mshr_dep),
       .port0_wb_dep    (port0_wb_dep),
       .port1_wb_dep    (port1_wb_dep),
       .join0           (join0),
@@ -504,8 +499,6 @@ module hsb_mshr #(
   assign mshr_snp_ack_id = {{(TXN_ID_BITS - MSHR_ID_BITS) {1'b0}}, ack_id_reg};
 
   // entry updates
-  wire [MSHRS-1:0] entry_ended = entry_free | (~entry_active);
-
   generate
     for (i = 0; i < MSHRS; i = i + 1) begin : g_entry
       localparam [MSHR_ID_BITS-1:0] INDEX = i;
@@ -559,14 +552,12 @@ module hsb_mshr #(
         if (rst) begin
           state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
           waiter_valid_reg[i*WAITERS+:WAITERS] <= {WAITERS{1'b0}};
-          dep_mshr_reg[i*MSHRS+:MSHRS] <= {MSHRS{1'b0}};
           dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= {WB_BUFFERS{1'b0}};
           beat_reg[i] <= 1'b0;
           dataless_reg[i] <= 1'b0;
           grant_e_reg[i] <= 1'b0;
         end else begin
           waiter_valid_reg[i*WAITERS+:WAITERS] <= waiters_next;
-          dep_mshr_reg[i*MSHRS+:MSHRS] <= dep_mshr_reg[i*MSHRS+:MSHRS] & ~entry_ended;
           dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] & wb_active)
               | (victim_dep ? victim_onehot : {WB_BUFFERS{1'b0}});
           case (state)
@@ -577,13 +568,10 @@ module hsb_mshr #(
                 state_reg[i*STATE_BITS+:STATE_BITS] <= ST_REQ;
               end
               if (alloc0) begin
-                dep_mshr_reg[i*MSHRS+:MSHRS] <= port0_mshr_dep;
                 dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= port0_wb_dep;
               end else if (alloc1) begin
-                dep_mshr_reg[i*MSHRS+:MSHRS] <= port1_mshr_dep;
                 dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= port1_wb_dep;
               end else begin
-                dep_mshr_reg[i*MSHRS+:MSHRS] <= {MSHRS{1'b0}};
                 dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= {WB_BUFFERS{1'b0}};
               end
             end

@@ -21,8 +21,6 @@ module hsb_mshr_alloc #(
     input  wire [             41:0] pf_line,
     input  wire                     ord_valid,
     input  wire [             41:0] ord_line,
-    output wire [        MSHRS-1:0] port0_mshr_dep,
-    output wire [        MSHRS-1:0] port1_mshr_dep,
     output wire [   WB_BUFFERS-1:0] port0_wb_dep,
     output wire [   WB_BUFFERS-1:0] port1_wb_dep,
     output wire                     join0,
@@ -138,9 +136,7 @@ module hsb_mshr_alloc #(
     end
   endgenerate
 
-  // a new entry waits for every transaction on its line
-  assign port0_mshr_dep = match_port0;
-  assign port1_mshr_dep = match_port1;
+  // a new entry waits for a write-back of its line
   assign port0_wb_dep = wb_match_port0
       | ((victim_valid && (victim_line == line0)) ? victim_onehot : {WB_BUFFERS{1'b0}});
   assign port1_wb_dep = wb_match_port1
