@@ -28,11 +28,10 @@ def run_row(row, work, jobs):
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for item in ("rtl", "dv", "Makefile"):
-        source = item
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(tree, item))
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(tree, item))
         else:
-            shutil.copy(source, os.path.join(tree, item))
+            shutil.copy(item, os.path.join(tree, item))
     if not apply(row, tree):
         return "line gone"
     # a test column of the form top:NAME runs named top-level tests only
