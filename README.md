@@ -156,6 +156,5 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   reset, so loads of such bytes after a reset are checked less strictly.
 - A fill that finds its line already present rewrites it in place; an
   assertion now guards against a dirty or locked line, but the pipeline does
-  not refuse such a fill itself. The MSHR's wait-on-another-MSHR logic is no
-  longer used and is still in the RTL.
+  not refuse such a fill itself.
 - hsb_sb.v and hsb_mshr.v are past 600 lines of logic and are not split yet.
