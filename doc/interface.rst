@@ -615,17 +615,18 @@ returns zero.
      - WAY_ENABLE
      - RW
      - 0xFF
-     - [7:0] enabled L1 ways
+     - [7:0] enabled L1 ways; a write starts a change (see `Reconfiguration`_)
    * - 0x018
      - RANK_CAP
      - RW
      - log2 of sets x ways
-     - [3:0] log2 of the firmware cap on the rank modulus
+     - [3:0] log2 of the firmware cap on the rank modulus; a write starts a
+       change
    * - 0x01C
      - CONTROL
      - WO
      - 0
-     - [0] COMMIT: write 1 to end narrow mode
+     - [0] COMMIT: write 1 to end narrow mode; refused while a change is busy
    * - 0x020
      - STATUS
      - RO, [3] W1C
@@ -707,28 +708,118 @@ of sets x 2, two harts can each lock one line of a filter set and then each
 need a third entry in that set, whose back-invalidation snoop is parked at the
 other hart.
 
-Way and cap changes
-~~~~~~~~~~~~~~~~~~~
+Reconfiguration
+~~~~~~~~~~~~~~~
 
-In this release a write to WAY_ENABLE is refused with ``s_apb_pslverr`` and
-changes nothing, and a write to RANK_CAP is accepted only while the block is
-in narrow mode, where it takes effect at once. That is enough to set the cap
-at boot, before the first COMMIT, because a narrow-mode group holds one lock
-and does not depend on M. Reconfiguration while running is listed among the
-known issues. A RANK_CAP value below 4 or above log2 of sets x ways is
-refused. The sequence that it will follow is: the open region is sealed
-and later groups carry the next epoch; if M changes the block enters narrow
-mode; old-epoch groups drain under their own M; the way walk writes back and
-invalidates the disabled way; STATUS reports done; after every hart reports
-done, firmware repartitions the snoop filter and writes COMMIT on every hart.
+Firmware changes the enabled L1 ways and the rank cap while the block runs.
+An accepted write to WAY_ENABLE or RANK_CAP starts a change, and STATUS bit 0
+(busy) is set in the next cycle. The block then goes through these steps:
 
-The way walk has to write back up to one dirty line per set of the disabled
-way within the change budget of 2,000 cycles, about 700 of which are left for
-the walk. One write-back holds its buffer from the WriteBack request through
-the go-ahead to the last data beat, so the walk will keep several write-back
-buffers of its own and overlap their write-backs, and the L2 side must give
-the go-ahead of a write-back within a stated number of cycles. Both numbers
-are fixed together with the walk.
+1. The open region is sealed, and EPOCH advances by one (modulo 4). Stores
+   that reach the SB after the write carry the new epoch, and no store merges
+   into an entry of another epoch.
+2. If the new effective modulus differs from the current one, the block enters
+   narrow mode (STATUS bit 2) at once.
+3. Groups of the old epoch drain under the old M, using every way that was
+   enabled before the write. A new-epoch group may prefetch, but it starts its
+   lock phase, and an AMO starts, only after the change is done.
+4. When the SB holds no old-epoch entry, the new way mask and the new M take
+   effect (STATUS bits 11:8 show the new M). If the write disabled a way, the
+   way walk starts: it visits every set of that way, writes back each dirty
+   line, invalidates each valid line and sends a notice for it. From this
+   point on, fills and replacement no longer choose that way, while loads and
+   snoops still find the lines that the walk has not reached yet. A way that
+   the write enabled is invalid and is used from this point on.
+5. When the walk has visited every set (or at once, if no way was disabled),
+   busy clears and STATUS bit 1 (done) is set. Dirty data that the walk moved
+   into write-back buffers may still be on its way to the L2.
+
+Done stays set until the next change starts or the block is reset. Narrow mode
+ends only with a write of COMMIT, which is refused while a change is busy. A
+change that keeps M does not enter narrow mode, and one that restores the M of
+the last commit does not leave it either: only COMMIT ends narrow mode.
+
+Snoops are accepted by the same rule during a change as at any other time, and
+the answer limit for a snoop to an unlocked line holds throughout. Loads, fills
+and ownership prefetches go on during a change.
+
+The following writes complete with ``s_apb_pslverr`` and change nothing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - refused when
+   * - WAY_ENABLE
+     - a change is busy; no way of ``[L1_WAYS-1:0]`` is enabled; more than one
+       way that is enabled now is disabled by the write
+   * - RANK_CAP
+     - a change is busy; the value is below 4 or above log2 of
+       ``L1_SETS x L1_WAYS``
+   * - CONTROL
+     - COMMIT is written as 1 while a change is busy
+
+A write of the current value to WAY_ENABLE or RANK_CAP is accepted and runs a
+change like any other, without a walk. MODE, DRAIN_TIMER and WATERMARK writes
+are accepted during a change.
+
+Write-back budget
+~~~~~~~~~~~~~~~~~
+
+A change must be done within 2,000 cycles of the write, under full store and
+snoop traffic. Up to one dirty line per set of the disabled way has to be
+written back. While a walk runs it takes the write-back buffers that ordinary
+fills would use, so up to ``WB_BUFFERS`` of its write-backs are in flight at
+once, and a fill whose victim is dirty then takes a clean or invalid way or
+completes without allocating. A walk step enters the maintenance pipeline only
+with its write-back buffer reserved.
+
+The figure holds when the L2 side gives the go-ahead of every WriteBack within
+40 cycles of accepting its request, except while the home node holds the line
+for another transaction, and accepts outbound data beats without more than 4
+cycles of backpressure in a row. The testbench's home node keeps to these
+bounds in every reconfiguration test.
+
+Firmware procedure
+~~~~~~~~~~~~~~~~~~
+
+Every hart must order its locks by the same M, so a change of M is a
+system-wide barrier that firmware runs on every hart:
+
+1. Compute the new cap: the log2 of the smallest of ``L1_SETS`` times the
+   largest power of two not above the enabled ways, over every L1 after the
+   change, and of the snoop filter's number of sets after the change.
+2. If the new cap is below the current one, write RANK_CAP on every hart and
+   wait until every hart reports done. This comes before any way disable that
+   would lower a hart's own term below the current cap.
+3. Write WAY_ENABLE on the harts whose ways change, and wait until each reports
+   done.
+4. If the cap grows, write RANK_CAP on every hart and wait until every hart
+   reports done.
+5. Repartition the snoop filter if needed.
+6. Write COMMIT on every hart.
+
+Between steps 2 and 6 a hart whose M changed is in narrow mode, where a group
+holds one lock at a time, so it cannot deadlock with harts that still order
+locks by the old M. A hart whose commit is withheld stays in narrow mode and
+keeps working, one lock at a time.
+
+At boot firmware writes RANK_CAP and WAY_ENABLE as needed on every hart, waits
+for done, and writes COMMIT. A hart that is reset alone leaves reset with every
+way enabled, RANK_CAP at its largest value and narrow mode on; firmware writes
+the system's RANK_CAP and the hart's WAY_ENABLE into it, waits for done, and
+writes COMMIT on that hart only.
+
+Reset during a change
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset during a change abandons it. The block leaves reset with the reset
+values of every register (every way enabled, RANK_CAP at its largest value,
+EPOCH 0, busy and done clear, narrow mode on) and every line invalid. Dirty
+lines that the walk had not yet written back are lost like every other dirty
+line, and the L2 side closes the walk's outstanding write-backs as it closes
+every other transaction of the block. Firmware then runs the procedure for a
+hart that is reset alone.
 
 Errors
 ------

@@ -77,13 +77,28 @@ Configuration signals
    * - ``cfg_drain_timer``, ``cfg_watermark``
      - sealing policy
    * - ``cfg_way_enable``
-     - enabled ways; replacement never picks a disabled way
+     - ways that fills and replacement may choose and that the non-allocating
+       fill rule counts; a way being disabled leaves this mask when its walk
+       starts
    * - ``cfg_rank_bits``
      - log2 of the effective rank modulus M; rank = ``line[cfg_rank_bits-1:0]``
    * - ``cfg_epoch``
      - epoch given to new SB entries
    * - ``cfg_seal_req``
-     - one-cycle pulse: seal the open region (MODE write, COMMIT)
+     - one-cycle pulse: seal the open region (MODE write, COMMIT, change
+       start); it rises in the cycle in which ``cfg_epoch`` first shows the
+       new epoch
+   * - ``cfg_lock_hold``
+     - high from a change's start until it is done: ``hsb_grp`` starts no lock
+       phase and no AMO for an item whose epoch equals ``cfg_epoch``
+   * - ``cfg_walk_valid``, ``cfg_walk_way``
+     - level: walk every set of way ``cfg_walk_way``; held until
+       ``l1_walk_done``, then dropped in the next cycle
+   * - ``sb_old_epoch`` (from ``hsb_sb``)
+     - some valid SB entry carries an epoch other than ``cfg_epoch``
+   * - ``l1_walk_done`` (from ``hsb_l1``)
+     - one-cycle pulse: the last walk step has left the maintenance pipeline
+       and every dirty line of the way is in a write-back buffer
 
 Event pulses into ``hsb_cfg``: ``sq_ev_commit`` (a bit per lane, store
 committed), ``sb_ev_merge`` (a bit per lane, store merged),

@@ -38,6 +38,15 @@ module hsb_cfg #(
     output wire [                 3:0] cfg_rank_bits,
     output wire [      EPOCH_BITS-1:0] cfg_epoch,
     output wire                        cfg_seal_req,
+    output wire                        cfg_lock_hold,
+    output wire                        cfg_walk_valid,
+    output wire [ $clog2(L1_WAYS)-1:0] cfg_walk_way,
+
+    // change progress
+    // verilator lint_off UNUSEDSIGNAL
+    input wire sb_old_epoch,
+    input wire l1_walk_done,
+    // verilator lint_on UNUSEDSIGNAL
 
     // events and errors
     input wire [COMMIT_WIDTH-1:0] sq_ev_commit,
@@ -261,5 +270,8 @@ module hsb_cfg #(
   assign cfg_rank_bits = rank_bits_reg;
   assign cfg_epoch = {EPOCH_BITS{1'b0}};
   assign cfg_seal_req = seal_req_reg;
+  assign cfg_lock_hold = 1'b0;
+  assign cfg_walk_valid = 1'b0;
+  assign cfg_walk_way = {$clog2(L1_WAYS){1'b0}};
 
 endmodule

@@ -12,6 +12,10 @@ module hsb_grp #(
     input wire rst,
 
     input wire [3:0] cfg_rank_bits,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [EPOCH_BITS-1:0] cfg_epoch,
+    input wire cfg_lock_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // sb head item
     input  wire                                     sb_grp_valid,

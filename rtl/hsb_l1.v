@@ -13,6 +13,11 @@ module hsb_l1 #(
     input wire               clk,
     input wire               rst,
     input wire [L1_WAYS-1:0] cfg_way_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire cfg_walk_valid,
+    input wire [$clog2(L1_WAYS)-1:0] cfg_walk_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire l1_walk_done,
 
     // load lookups
     input  wire [                LOAD_PORTS-1:0] fwd_l1_tag_valid,
@@ -334,5 +339,7 @@ module hsb_l1 #(
       .l1_fwd_data_grant(l1_fwd_data_grant),
       .l1_fwd_data      (l1_fwd_data)
   );
+
+  assign l1_walk_done = 1'b0;
 
 endmodule

@@ -59,6 +59,7 @@ module hsb_sb #(
     input  wire [BULK_PORTS*$clog2(SB_ENTRIES)-1:0] grp_sb_read_index,
     output wire [               BULK_PORTS*512-1:0] sb_grp_read_data,
     input  wire                                     grp_sb_done,
+    output wire                                     sb_old_epoch,
 
     // events
     output wire [COMMIT_WIDTH-1:0] sb_ev_merge
@@ -442,6 +443,16 @@ module hsb_sb #(
   assign sb_grp_count = head_line ? group_length :
       head_kind == `HSB_ITEM_AMO ? {{(COUNT_BITS - 1) {1'b0}}, 1'b1} : {COUNT_BITS{1'b0}};
   assign sb_grp_epoch = epoch_reg[head_reg*EPOCH_BITS+:EPOCH_BITS];
+  // old-epoch entries
+  wire [N-1:0] entry_old_epoch;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_old_epoch
+      assign entry_old_epoch[entry] = valid_reg[entry] &&
+          epoch_reg[entry*EPOCH_BITS+:EPOCH_BITS] != cfg_epoch;
+    end
+  endgenerate
+
+  assign sb_old_epoch = |entry_old_epoch;
   assign sb_grp_next_valid = sb_grp_valid && line_entry[next_head] && sealed_reg[next_head];
   assign sb_grp_next_head = next_head;
   assign sb_grp_next_count = next_length;

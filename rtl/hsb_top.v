@@ -145,6 +145,11 @@ module hsb_top #(
   wire [                       3:0] cfg_rank_bits;
   wire [            EPOCH_BITS-1:0] cfg_epoch;
   wire                              cfg_seal_req;
+  wire                              cfg_lock_hold;
+  wire                              cfg_walk_valid;
+  wire [              WAY_BITS-1:0] cfg_walk_way;
+  wire                              sb_old_epoch;
+  wire                              l1_walk_done;
 
   // sq to sb transfer
   wire [                     W-1:0] sq_sb_valid;
@@ -369,6 +374,11 @@ module hsb_top #(
       .cfg_rank_bits  (cfg_rank_bits),
       .cfg_epoch      (cfg_epoch),
       .cfg_seal_req   (cfg_seal_req),
+      .cfg_lock_hold  (cfg_lock_hold),
+      .cfg_walk_valid (cfg_walk_valid),
+      .cfg_walk_way   (cfg_walk_way),
+      .sb_old_epoch   (sb_old_epoch),
+      .l1_walk_done   (l1_walk_done),
       .sq_ev_commit   (sq_ev_commit),
       .sb_ev_merge    (sb_ev_merge),
       .l1_ev_write    (l1_ev_write),
@@ -472,6 +482,7 @@ module hsb_top #(
       .grp_sb_read_index (grp_sb_read_index),
       .sb_grp_read_data  (sb_grp_read_data),
       .grp_sb_done       (grp_sb_done),
+      .sb_old_epoch      (sb_old_epoch),
       .sb_ev_merge       (sb_ev_merge)
   );
 
@@ -486,6 +497,8 @@ module hsb_top #(
       .clk                 (clk),
       .rst                 (rst),
       .cfg_rank_bits       (cfg_rank_bits),
+      .cfg_epoch           (cfg_epoch),
+      .cfg_lock_hold       (cfg_lock_hold),
       .sb_grp_valid        (sb_grp_valid),
       .sb_grp_kind         (sb_grp_kind),
       .sb_grp_head         (sb_grp_head),
@@ -615,6 +628,9 @@ module hsb_top #(
       .clk                          (clk),
       .rst                          (rst),
       .cfg_way_enable               (cfg_way_enable),
+      .cfg_walk_valid               (cfg_walk_valid),
+      .cfg_walk_way                 (cfg_walk_way),
+      .l1_walk_done                 (l1_walk_done),
       .fwd_l1_tag_valid             (fwd_l1_tag_valid),
       .fwd_l1_tag_line              (fwd_l1_tag_line),
       .l1_fwd_tag_grant             (l1_fwd_tag_grant),
