@@ -43,10 +43,8 @@ module hsb_cfg #(
     output wire [ $clog2(L1_WAYS)-1:0] cfg_walk_way,
 
     // change progress
-    // verilator lint_off UNUSEDSIGNAL
     input wire sb_old_epoch,
     input wire l1_walk_done,
-    // verilator lint_on UNUSEDSIGNAL
 
     // events and errors
     input wire [COMMIT_WIDTH-1:0] sq_ev_commit,
@@ -92,9 +90,14 @@ module hsb_cfg #(
   localparam CNT_NACK = 6;
 
   localparam STATUS_ERROR = 3;
+  localparam WAY_BITS = $clog2(L1_WAYS);
+
+  // change sequence
+  localparam [1:0] CHANGE_IDLE = 2'd0;
+  localparam [1:0] CHANGE_DRAIN = 2'd1;
+  localparam [1:0] CHANGE_WALK = 2'd2;
 
   integer lane;
-  integer way;
   integer index;
 
   reg [1:0] mode_reg;
@@ -104,9 +107,47 @@ module hsb_cfg #(
   reg [L1_WAYS-1:0] way_enable_reg;
   reg [3:0] rank_cap_reg;
   reg [3:0] rank_bits_reg;
+  reg [L1_WAYS-1:0] way_active_reg;
+  reg [EPOCH_BITS-1:0] epoch_reg;
+  reg [1:0] change_state_reg;
+  reg change_done_reg;
+  reg walk_needed_reg;
+  reg walk_valid_reg;
+  reg [WAY_BITS-1:0] walk_way_reg;
   reg error_reg;
   reg seal_req_reg;
   reg [31:0] counter_reg[0:COUNTERS-1];
+
+  // largest power of two of enabled ways, times the sets
+  function automatic [3:0] natural_rank;
+    input [L1_WAYS-1:0] enable;
+    reg [WAY_COUNT_BITS-1:0] count;
+    integer bit_index;
+    begin
+      count = 0;
+      for (bit_index = 0; bit_index < L1_WAYS; bit_index = bit_index + 1)
+      count = count + {{(WAY_COUNT_BITS - 1) {1'b0}}, enable[bit_index]};
+      natural_rank = SET_LOG[3:0];
+      for (bit_index = 1; (1 << bit_index) <= L1_WAYS; bit_index = bit_index + 1) begin
+        if (count >= (1 << bit_index)) natural_rank = SET_LOG[3:0] + bit_index[3:0];
+      end
+    end
+  endfunction
+
+  function automatic [WAY_BITS-1:0] way_index;
+    input [L1_WAYS-1:0] onehot;
+    integer bit_index;
+    begin
+      way_index = {WAY_BITS{1'b0}};
+      for (bit_index = 0; bit_index < L1_WAYS; bit_index = bit_index + 1)
+      if (onehot[bit_index]) way_index = way_index | bit_index[WAY_BITS-1:0];
+    end
+  endfunction
+
+  wire busy = change_state_reg != CHANGE_IDLE;
+  wire [L1_WAYS-1:0] way_write_value = s_apb_pwdata[L1_WAYS-1:0];
+  wire [L1_WAYS-1:0] way_dropped = way_enable_reg & ~way_write_value;
+  wire ways_dropped_many = (way_dropped & (way_dropped - 1'b1)) != {L1_WAYS{1'b0}};
 
   // access decode
   wire access;
@@ -146,17 +187,20 @@ module hsb_cfg #(
         read_data = {{(32 - WATERMARK_BITS) {1'b0}}, watermark_reg};
       end
       `HSB_REG_WAY_ENABLE: begin
-        refused   = 1'b1;
+        refused   = busy || way_write_value == {L1_WAYS{1'b0}} || ways_dropped_many;
         read_data = {{(32 - L1_WAYS) {1'b0}}, way_enable_reg};
       end
       `HSB_REG_RANK_CAP: begin
-        refused   = !narrow_reg || s_apb_pwdata[3:0] < RANK_CAP_MIN ||
-            s_apb_pwdata[3:0] > RANK_CAP_MAX;
+        refused   = busy || s_apb_pwdata[3:0] < RANK_CAP_MIN || s_apb_pwdata[3:0] > RANK_CAP_MAX;
         read_data = {28'd0, rank_cap_reg};
       end
-      `HSB_REG_CONTROL: ;
-      `HSB_REG_STATUS: read_data = {20'd0, rank_bits_reg, 4'd0, error_reg, narrow_reg, 2'b00};
-      `HSB_REG_EPOCH: read_only = 1'b1;
+      `HSB_REG_CONTROL: refused = busy && s_apb_pwdata[0];
+      `HSB_REG_STATUS:
+      read_data = {20'd0, rank_bits_reg, 4'd0, error_reg, narrow_reg, change_done_reg, busy};
+      `HSB_REG_EPOCH: begin
+        read_only = 1'b1;
+        read_data = {{(32 - EPOCH_BITS) {1'b0}}, epoch_reg};
+      end
       `HSB_REG_CNT_COMMIT, `HSB_REG_CNT_MERGE, `HSB_REG_CNT_WRITE, `HSB_REG_CNT_GROUP,
           `HSB_REG_CNT_LOCK, `HSB_REG_CNT_PARK, `HSB_REG_CNT_NACK: begin
         read_only = 1'b1;
@@ -180,58 +224,94 @@ module hsb_cfg #(
   wire mode_write;
   wire commit_write;
   wire status_clear;
+  wire way_write;
+  wire cap_write;
+  wire change_start;
 
   assign mode_write   = write_ok && s_apb_paddr == `HSB_REG_MODE;
   assign commit_write = write_ok && s_apb_paddr == `HSB_REG_CONTROL && s_apb_pwdata[0];
   assign status_clear = write_ok && s_apb_paddr == `HSB_REG_STATUS && s_apb_pwdata[STATUS_ERROR];
+  assign way_write    = write_ok && s_apb_paddr == `HSB_REG_WAY_ENABLE;
+  assign cap_write    = write_ok && s_apb_paddr == `HSB_REG_RANK_CAP;
+  assign change_start = way_write || cap_write;
 
   always @(posedge clk) begin
     if (rst) begin
       mode_reg        <= MODE_RESET;
-      narrow_reg      <= 1'b1;
       drain_timer_reg <= DRAIN_TIMER_RESET;
       watermark_reg   <= WATERMARK_RESET;
-      way_enable_reg  <= {L1_WAYS{1'b1}};
-      rank_cap_reg    <= RANK_CAP_MAX;
       error_reg       <= 1'b0;
       seal_req_reg    <= 1'b0;
     end else begin
       if (mode_write) mode_reg <= s_apb_pwdata[1:0];
-      if (commit_write) narrow_reg <= 1'b0;
       if (write_ok && s_apb_paddr == `HSB_REG_DRAIN_TIMER) drain_timer_reg <= s_apb_pwdata[15:0];
       if (write_ok && s_apb_paddr == `HSB_REG_WATERMARK)
         watermark_reg <= s_apb_pwdata[WATERMARK_BITS-1:0];
-      if (write_ok && s_apb_paddr == `HSB_REG_RANK_CAP) rank_cap_reg <= s_apb_pwdata[3:0];
       if (mshr_err || snp_err) error_reg <= 1'b1;
       else if (status_clear) error_reg <= 1'b0;
-      seal_req_reg <= mode_write || commit_write;
+      seal_req_reg <= mode_write || commit_write || change_start;
     end
   end
 
-  // rank modulus
-  reg [3:0] rank_cap_next;
-  reg [WAY_COUNT_BITS-1:0] way_count;
-  reg [3:0] way_log;
-  reg [3:0] rank_natural;
+  // rank modulus after the change
+  wire [L1_WAYS-1:0] way_enable_next = way_write ? way_write_value : way_enable_reg;
+  wire [3:0] rank_cap_next = cap_write ? s_apb_pwdata[3:0] : rank_cap_reg;
+  wire [3:0] rank_natural_next = natural_rank(way_enable_next);
+  wire [3:0] rank_target_next = rank_natural_next < rank_cap_next ? rank_natural_next : rank_cap_next;
+  reg [3:0] rank_target_reg;
 
-  always @(*) begin
-    rank_cap_next = rank_cap_reg;
-    if (write_ok && s_apb_paddr == `HSB_REG_RANK_CAP) rank_cap_next = s_apb_pwdata[3:0];
-
-    way_count = 0;
-    for (way = 0; way < L1_WAYS; way = way + 1) way_count = way_count + way_enable_reg[way];
-
-    way_log = 4'd0;
-    for (way = 1; (1 << way) <= L1_WAYS; way = way + 1) begin
-      if (way_count >= (1 << way)) way_log = way[3:0];
-    end
-
-    rank_natural = SET_LOG[3:0] + way_log;
-  end
+  // change sequence
+  wire drained = change_state_reg == CHANGE_DRAIN && !sb_old_epoch;
+  wire walk_end = change_state_reg == CHANGE_WALK && l1_walk_done;
 
   always @(posedge clk) begin
-    if (rst) rank_bits_reg <= RANK_CAP_MAX;
-    else rank_bits_reg <= rank_natural < rank_cap_next ? rank_natural : rank_cap_next;
+    if (rst) begin
+      way_enable_reg   <= {L1_WAYS{1'b1}};
+      rank_cap_reg     <= RANK_CAP_MAX;
+      rank_target_reg  <= RANK_CAP_MAX;
+      way_active_reg   <= {L1_WAYS{1'b1}};
+      rank_bits_reg    <= RANK_CAP_MAX;
+      narrow_reg       <= 1'b1;
+      epoch_reg        <= {EPOCH_BITS{1'b0}};
+      change_state_reg <= CHANGE_IDLE;
+      change_done_reg  <= 1'b0;
+      walk_needed_reg  <= 1'b0;
+      walk_valid_reg   <= 1'b0;
+      walk_way_reg     <= {WAY_BITS{1'b0}};
+    end else begin
+      if (change_start) begin
+        way_enable_reg   <= way_enable_next;
+        rank_cap_reg     <= rank_cap_next;
+        rank_target_reg  <= rank_target_next;
+        epoch_reg        <= epoch_reg + 1'b1;
+        change_state_reg <= CHANGE_DRAIN;
+        change_done_reg  <= 1'b0;
+        walk_needed_reg  <= way_write && way_dropped != {L1_WAYS{1'b0}};
+        walk_way_reg     <= way_index(way_dropped);
+      end
+
+      if (change_start && rank_target_next != rank_bits_reg) narrow_reg <= 1'b1;
+      else if (commit_write) narrow_reg <= 1'b0;
+
+      // the new mask and modulus apply once no old-epoch entry is left
+      if (drained) begin
+        way_active_reg <= way_enable_reg;
+        rank_bits_reg  <= rank_target_reg;
+        if (walk_needed_reg) begin
+          change_state_reg <= CHANGE_WALK;
+          walk_valid_reg   <= 1'b1;
+        end else begin
+          change_state_reg <= CHANGE_IDLE;
+          change_done_reg  <= 1'b1;
+        end
+      end
+
+      if (walk_end) begin
+        change_state_reg <= CHANGE_IDLE;
+        change_done_reg  <= 1'b1;
+        walk_valid_reg   <= 1'b0;
+      end
+    end
   end
 
   // event counters
@@ -266,12 +346,12 @@ module hsb_cfg #(
   assign cfg_narrow = narrow_reg;
   assign cfg_drain_timer = drain_timer_reg;
   assign cfg_watermark = watermark_reg;
-  assign cfg_way_enable = way_enable_reg;
+  assign cfg_way_enable = way_active_reg;
   assign cfg_rank_bits = rank_bits_reg;
-  assign cfg_epoch = {EPOCH_BITS{1'b0}};
+  assign cfg_epoch = epoch_reg;
   assign cfg_seal_req = seal_req_reg;
-  assign cfg_lock_hold = 1'b0;
-  assign cfg_walk_valid = 1'b0;
-  assign cfg_walk_way = {$clog2(L1_WAYS){1'b0}};
+  assign cfg_lock_hold = busy;
+  assign cfg_walk_valid = walk_valid_reg;
+  assign cfg_walk_way = walk_way_reg;
 
 endmodule

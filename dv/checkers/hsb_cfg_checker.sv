@@ -24,7 +24,16 @@ module hsb_cfg_checker #(
     input logic [         L1_WAYS-1:0] cfg_way_enable,
     input logic [                 3:0] cfg_rank_bits,
     input logic [      EPOCH_BITS-1:0] cfg_epoch,
-    input logic                        cfg_seal_req
+    input logic                        cfg_seal_req,
+    input logic                        cfg_lock_hold,
+    input logic                        cfg_walk_valid,
+    input logic [ $clog2(L1_WAYS)-1:0] cfg_walk_way,
+    input logic                        sb_old_epoch,
+    input logic                        l1_walk_done,
+
+    input logic busy,
+    input logic change_done_reg,
+    input logic change_start
 );
 
   logic setup;
@@ -71,17 +80,22 @@ module hsb_cfg_checker #(
   assert property (@(posedge clk) disable iff (rst) write_refused |=> $stable(
       cfg_mode
   ) && $stable(
-      cfg_narrow
-  ) && $stable(
       cfg_drain_timer
   ) && $stable(
       cfg_watermark
   ) && $stable(
+      cfg_epoch
+  ) && !cfg_seal_req)
+  else $error("hsb_cfg: refused write changed the configuration");
+
+  assert property (@(posedge clk) disable iff (rst) write_refused && !busy |=> $stable(
+      cfg_narrow
+  ) && $stable(
       cfg_way_enable
   ) && $stable(
       cfg_rank_bits
-  ) && !cfg_seal_req)
-  else $error("hsb_cfg: refused write changed the configuration");
+  ) && !busy)
+  else $error("hsb_cfg: refused write changed the way mask, modulus or narrow mode");
 
   assert property (@(posedge clk) disable iff (rst)
       write_refused && s_apb_paddr == `HSB_REG_MODE |=> $stable(
@@ -96,18 +110,78 @@ module hsb_cfg_checker #(
   assert property (@(posedge clk) disable iff (rst) !write_done |=> !cfg_seal_req)
   else $error("hsb_cfg: seal request without a write");
 
-  assert property (@(posedge clk) disable iff (rst) !cfg_narrow |=> !cfg_narrow)
-  else $error("hsb_cfg: narrow mode entered outside reset");
+  // one change at a time
+  assert property (@(posedge clk) disable iff (rst) change_start |-> write_done && !busy)
+  else $error("hsb_cfg: change started while one is busy");
 
   assert property (@(posedge clk) disable iff (rst)
-      !(write_done && s_apb_paddr == `HSB_REG_WAY_ENABLE))
-  else $error("hsb_cfg: way enable write accepted");
+      access && s_apb_pwrite && busy && (s_apb_paddr == `HSB_REG_WAY_ENABLE ||
+      s_apb_paddr == `HSB_REG_RANK_CAP) |-> s_apb_pslverr)
+  else $error("hsb_cfg: change write accepted while busy");
 
-  assert property (@(posedge clk) disable iff (rst) cfg_epoch == '0)
-  else $error("hsb_cfg: epoch moved");
+  assert property (@(posedge clk) disable iff (rst) change_start |=> busy && !change_done_reg)
+  else $error("hsb_cfg: busy not set after a change write");
+
+  assert property (@(posedge clk) disable iff (rst) !(busy && change_done_reg))
+  else $error("hsb_cfg: busy and done together");
+
+  assert property (@(posedge clk) disable iff (rst) busy && !change_start |=> busy || change_done_reg)
+  else $error("hsb_cfg: change ended without done");
+
+  assert property (@(posedge clk) disable iff (rst)
+      change_done_reg && !change_start |=> change_done_reg)
+  else $error("hsb_cfg: done cleared without a new change");
+
+  // lock hold covers the whole change
+  assert property (@(posedge clk) disable iff (rst) cfg_lock_hold == busy)
+  else $error("hsb_cfg: lock hold differs from busy");
+
+  // epoch advances by one per change, with the seal pulse
+  assert property (@(posedge clk) disable iff (rst)
+      change_start |=> cfg_epoch == $past(cfg_epoch) + 1'b1 && cfg_seal_req)
+  else $error("hsb_cfg: epoch did not advance by one at a change");
+
+  assert property (@(posedge clk) disable iff (rst) !change_start |=> $stable(cfg_epoch))
+  else $error("hsb_cfg: epoch moved outside a change");
+
+  // mask and modulus move only once the old epoch has drained
+  assert property (@(posedge clk) disable iff (rst)
+      !$stable(cfg_way_enable) || !$stable(cfg_rank_bits) |-> $past(busy && !sb_old_epoch))
+  else $error("hsb_cfg: way mask or modulus changed before the old epoch drained");
+
+  assert property (@(posedge clk) disable iff (rst)
+      busy && sb_old_epoch |=> $stable(cfg_way_enable) && $stable(cfg_rank_bits))
+  else $error("hsb_cfg: way mask or modulus changed while old entries remain");
+
+  assert property (@(posedge clk) disable iff (rst) $rose(cfg_narrow) |-> $past(change_start))
+  else $error("hsb_cfg: narrow mode entered outside a change start");
+
+  assert property (@(posedge clk) disable iff (rst) $fell(cfg_narrow) |-> $past(
+      write_done && s_apb_paddr == `HSB_REG_CONTROL && s_apb_pwdata[0]
+  ))
+  else $error("hsb_cfg: narrow mode left without a commit");
+
+  // walk handshake
+  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> busy)
+  else $error("hsb_cfg: walk outside a change");
+
+  assert property (@(posedge clk) disable iff (rst) l1_walk_done |-> cfg_walk_valid)
+  else $error("hsb_cfg: walk done without a walk");
+
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_walk_valid && !l1_walk_done |=> cfg_walk_valid && $stable(cfg_walk_way))
+  else $error("hsb_cfg: walk request dropped before done");
+
+  assert property (@(posedge clk) disable iff (rst) l1_walk_done |=> !cfg_walk_valid && !busy)
+  else $error("hsb_cfg: walk request held after done");
+
+  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_way_enable[cfg_walk_way])
+  else $error("hsb_cfg: walked way still enabled");
 
   cover property (@(posedge clk) disable iff (rst) write_refused);
   cover property (@(posedge clk) disable iff (rst) write_done ##1 cfg_seal_req);
+  cover property (@(posedge clk) disable iff (rst) busy && sb_old_epoch);
+  cover property (@(posedge clk) disable iff (rst) l1_walk_done);
 
 endmodule
 
@@ -133,5 +207,13 @@ bind hsb_cfg hsb_cfg_checker #(
     .cfg_way_enable (cfg_way_enable),
     .cfg_rank_bits  (cfg_rank_bits),
     .cfg_epoch      (cfg_epoch),
-    .cfg_seal_req   (cfg_seal_req)
+    .cfg_seal_req   (cfg_seal_req),
+    .cfg_lock_hold  (cfg_lock_hold),
+    .cfg_walk_valid (cfg_walk_valid),
+    .cfg_walk_way   (cfg_walk_way),
+    .sb_old_epoch   (sb_old_epoch),
+    .l1_walk_done   (l1_walk_done),
+    .busy           (busy),
+    .change_done_reg(change_done_reg),
+    .change_start   (change_start)
 );
