@@ -43,6 +43,15 @@ void Firmware::read_any(uint32_t addr, std::function<void(uint32_t, bool)> done)
   ops.push_back(op);
 }
 
+// status is read again until the change is done and no longer busy
+void Firmware::wait_done(std::function<void(uint32_t, bool)> done) {
+  ApbOp op;
+  op.addr = 0x020;
+  op.done = done;
+  op.until = [](uint32_t status) { return (status & 0x3u) == 0x2u; };
+  ops.push_back(op);
+}
+
 void Firmware::read_error(uint32_t addr) {
   ApbOp op;
   op.addr = addr;
@@ -69,6 +78,10 @@ void Firmware::sample(Vhsb_top* top, uint64_t cycle) {
     harness->fail("core " + std::to_string(id) + ": apb read " + hex(op.addr) + " returned " + hex(data) + ", expected " +
                   hex(op.expect) + " under mask " + hex(op.mask));
   if (!op.write) harness->regs[id][(op.addr >> 2) & 31] = data;
+  if (op.until && !op.until(data)) {
+    phase = 0;
+    return;
+  }
   if (op.done) op.done(data, error);
   ops.pop_front();
   phase = 0;
@@ -131,20 +144,23 @@ void Harness::fail(const std::string& text) {
   reason = out.str();
 }
 
+int Harness::boot_cap() const {
+  return config.rank_cap >= 0 ? config.rank_cap : std::min(kMaxRankLog2, log2_of(static_cast<uint64_t>(home.config.filter_sets)));
+}
+
 void Harness::boot_firmware(int core, bool commit) {
   Firmware& fw = firmware[core];
-  int cap = config.rank_cap >= 0 ? config.rank_cap : std::min(kMaxRankLog2, log2_of(static_cast<uint64_t>(home.config.filter_sets)));
+  int cap = boot_cap();
   fw.read(0x000, 0x48530100u, 0xffffffffu);
   fw.read(0x004, build_value(), 0xffffffffu);
   fw.read(0x020, 0x4u, 0xcu);
-  fw.write(0x014, 0xff, true);
   fw.write(0x018, static_cast<uint32_t>(cap));
+  fw.wait_done();
   fw.read(0x018, static_cast<uint32_t>(cap), 0xfu);
-  fw.read(0x020, (static_cast<uint32_t>(cap) << 8) | 0x4u, 0xf0cu);
+  fw.read(0x020, (static_cast<uint32_t>(cap) << 8) | 0x6u, 0xf0fu);
   if (commit) {
     fw.write(0x01c, 1);
-    fw.read(0x020, 0x0u, 0xcu);
-    fw.write(0x018, static_cast<uint32_t>(cap), true);
+    fw.read(0x020, 0x2u, 0xfu);
   }
   if (config.mode >= 0) {
     fw.write(0x008, static_cast<uint32_t>(config.mode));

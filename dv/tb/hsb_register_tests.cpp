@@ -21,9 +21,6 @@ constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
 constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | 0x4u;
 constexpr uint32_t kAll = 0xffffffffu;
 
-// the change busy and done bits are not defined for a cap write in narrow mode
-constexpr uint32_t kNoChangeBits = ~0x3u;
-
 uint32_t build_value() {
   return static_cast<uint32_t>(log2_of(kSqEntries)) | (static_cast<uint32_t>(log2_of(kSbEntries)) << 6) |
          (static_cast<uint32_t>(kLoadPorts) << 12) | (static_cast<uint32_t>(kCommitWidth) << 14) |
@@ -88,30 +85,50 @@ void error_cases(Harness& h, Firmware& fw) {
   accepted(fw, kWatermark, kSbEntries, kSbEntries);
   accepted(fw, kWatermark, kWatermarkReset, kWatermarkReset);
 
-  // this release refuses every way-enable write, the current value included
-  for (uint32_t mask : {0xffu, 0x7fu, 0xfeu, 0x01u, 0x00u, 0x3fu, 0x1ffu, 0xffffffffu}) refused(fw, kWayEnable, mask, 0xff);
+  // way masks with no way enabled or with two ways dropped
+  for (uint32_t mask : {0x00u, 0x3fu, 0x01u, 0x7eu, 0xf00u, 0xffffff00u}) refused(fw, kWayEnable, mask, 0xff);
 
-  // cap range in narrow mode
+  // cap range
   for (uint32_t cap = 0; cap < 4; ++cap) refused(fw, kRankCap, cap, static_cast<uint32_t>(kMaxRankLog2));
   for (uint32_t cap = static_cast<uint32_t>(kMaxRankLog2) + 1; cap < 16; ++cap)
     refused(fw, kRankCap, cap, static_cast<uint32_t>(kMaxRankLog2));
-  accepted(fw, kRankCap, 4, 4);
-  fw.read(kStatus, 0x404, kNoChangeBits);
-  accepted(fw, kRankCap, static_cast<uint32_t>(kMaxRankLog2), static_cast<uint32_t>(kMaxRankLog2));
-  fw.read(kStatus, kStatusReset, kNoChangeBits);
+  fw.read(kEpoch, 0, kAll);
+
+  // every accepted change advances the epoch and ends done
+  fw.write(kRankCap, 4);
+  fw.wait_done();
+  fw.read(kRankCap, 4, kAll);
+  fw.read(kStatus, 0x406, 0xf0f);
+  fw.read(kEpoch, 1, kAll);
+  fw.write(kRankCap, static_cast<uint32_t>(kMaxRankLog2));
+  fw.wait_done();
+  fw.read(kStatus, kStatusReset | 0x2u, kAll);
+  fw.read(kEpoch, 2, kAll);
+  fw.write(kWayEnable, 0x1ff);
+  fw.wait_done();
+  fw.read(kWayEnable, 0xff, kAll);
+  fw.read(kEpoch, 3, kAll);
+  refused(fw, kWayEnable, 0x00, 0xff);
+  refused(fw, kRankCap, 3, static_cast<uint32_t>(kMaxRankLog2));
+  fw.read(kStatus, kStatusReset | 0x2u, kAll);
 
   // status writes are not refused and change no read-only bit
   fw.write(kStatus, 0xffffffffu);
-  fw.read(kStatus, kStatusReset, kNoChangeBits);
+  fw.read(kStatus, kStatusReset | 0x2u, kAll);
   fw.write(kControl, 0);
-  fw.read(kStatus, kStatusReset, kNoChangeBits);
+  fw.read(kStatus, kStatusReset | 0x2u, kAll);
 
-  // commit, then every cap write is refused
+  // after commit a change that keeps the modulus stays out of narrow mode, and the epoch wraps
   h.boot_firmware(fw.id, true);
-  for (uint32_t cap = 0; cap < 16; ++cap) refused(fw, kRankCap, cap, static_cast<uint32_t>(kMaxRankLog2));
-  fw.read(kStatus, static_cast<uint32_t>(kMaxRankLog2) << 8, kNoChangeBits);
-  refused(fw, kWayEnable, 0x7f, 0xff);
+  const uint32_t cap = static_cast<uint32_t>(h.boot_cap());
   fw.read(kEpoch, 0, kAll);
+  for (uint32_t value = 0; value < 4; ++value) refused(fw, kRankCap, value, cap);
+  fw.write(kRankCap, cap);
+  fw.wait_done();
+  fw.read(kStatus, (cap << 8) | 0x2u, kAll);
+  fw.read(kEpoch, 1, kAll);
+  refused(fw, kWayEnable, 0x3f, 0xff);
+  fw.read(kEpoch, 1, kAll);
 
   // sticky protocol error from a go-ahead whose id has no write-back waiting
   fw.read_any(kId, [&h, &fw](uint32_t, bool) {
@@ -128,7 +145,7 @@ void error_cases(Harness& h, Firmware& fw) {
   fw.write(kStatus, 0xfffffff7u);
   fw.read(kStatus, 0x8, 0x8);
   fw.write(kStatus, 0x8);
-  fw.read(kStatus, static_cast<uint32_t>(kMaxRankLog2) << 8, kNoChangeBits);
+  fw.read(kStatus, (cap << 8) | 0x2u, kAll);
   fw.read_any(kStatus, [&h](uint32_t, bool) { h.cover["register checks done"]++; });
 }
 

@@ -453,6 +453,7 @@ struct ApbOp {
   uint32_t mask = 0xffffffffu;
   bool expect_error = false;
   std::function<void(uint32_t, bool)> done;
+  std::function<bool(uint32_t)> until;
 };
 
 class Firmware {
@@ -470,6 +471,7 @@ class Firmware {
   void read(uint32_t addr, uint32_t expect, uint32_t mask, std::function<void(uint32_t, bool)> done = nullptr);
   void read_any(uint32_t addr, std::function<void(uint32_t, bool)> done);
   void read_error(uint32_t addr);
+  void wait_done(std::function<void(uint32_t, bool)> done = nullptr);
 };
 
 struct ResetEvent {
@@ -529,6 +531,7 @@ class Harness {
   void progress() { last_progress = cycle; }
   void note(const std::string& text) { notes.push_back(text); }
   bool run();
+  int boot_cap() const;
   void boot_firmware(int core, bool commit);
   void read_counters(int core);
 

@@ -597,15 +597,16 @@ std::vector<TestCase> all_tests() {
                      };
                      config.on_release = [](Harness& h, int core) {
                        Firmware& fw = h.firmware[core];
-                       fw.read(0x020, 0x4, 0xc);
-                       fw.write(0x014, 0x7f, true);
-                       for (int i = 0; i < 4; ++i) fw.read(0x020, 0x4, 0xc);
+                       fw.read(0x020, 0x4, 0xf);
+                       fw.read(0x014, 0xff, 0xffffffffu);
+                       fw.read(0x024, 0, 0xffffffffu);
                        fw.write(0x018, 3, true);
                        fw.write(0x018, 8);
-                       fw.read(0x020, 0x804, 0xf0c);
+                       fw.wait_done();
+                       fw.read(0x020, 0x806, 0xf0f);
+                       fw.read(0x024, 1, 0xffffffffu);
                        fw.write(0x01c, 1);
-                       fw.read(0x020, 0x800, 0xf0c);
-                       fw.write(0x018, 8, true);
+                       fw.read(0x020, 0x802, 0xf0f);
                        h.cover["firmware procedure after reset"]++;
                      };
                      config.finish = [](Harness& h) {
