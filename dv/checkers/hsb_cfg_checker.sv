@@ -137,26 +137,37 @@ module hsb_cfg_checker #(
   else $error("hsb_cfg: lock hold differs from busy");
 
   // epoch advances by one per change, with the seal pulse
-  assert property (@(posedge clk) disable iff (rst)
-      change_start |=> cfg_epoch == $past(cfg_epoch) + 1'b1 && cfg_seal_req)
+  assert property (@(posedge clk) disable iff (rst) change_start |=> cfg_epoch == $past(
+      cfg_epoch
+  ) + 1'b1 && cfg_seal_req)
   else $error("hsb_cfg: epoch did not advance by one at a change");
 
   assert property (@(posedge clk) disable iff (rst) !change_start |=> $stable(cfg_epoch))
   else $error("hsb_cfg: epoch moved outside a change");
 
   // mask and modulus move only once the old epoch has drained
-  assert property (@(posedge clk) disable iff (rst)
-      !$stable(cfg_way_enable) || !$stable(cfg_rank_bits) |-> $past(busy && !sb_old_epoch))
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      cfg_way_enable
+  ) || !$stable(
+      cfg_rank_bits
+  ) |-> $past(
+      busy && !sb_old_epoch
+  ))
   else $error("hsb_cfg: way mask or modulus changed before the old epoch drained");
 
-  assert property (@(posedge clk) disable iff (rst)
-      busy && sb_old_epoch |=> $stable(cfg_way_enable) && $stable(cfg_rank_bits))
+  assert property (@(posedge clk) disable iff (rst) busy && sb_old_epoch |=> $stable(
+      cfg_way_enable
+  ) && $stable(
+      cfg_rank_bits
+  ))
   else $error("hsb_cfg: way mask or modulus changed while old entries remain");
 
   assert property (@(posedge clk) disable iff (rst) $rose(cfg_narrow) |-> $past(change_start))
   else $error("hsb_cfg: narrow mode entered outside a change start");
 
-  assert property (@(posedge clk) disable iff (rst) $fell(cfg_narrow) |-> $past(
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      cfg_narrow
+  ) |-> $past(
       write_done && s_apb_paddr == `HSB_REG_CONTROL && s_apb_pwdata[0]
   ))
   else $error("hsb_cfg: narrow mode left without a commit");
@@ -169,7 +180,9 @@ module hsb_cfg_checker #(
   else $error("hsb_cfg: walk done without a walk");
 
   assert property (@(posedge clk) disable iff (rst)
-      cfg_walk_valid && !l1_walk_done |=> cfg_walk_valid && $stable(cfg_walk_way))
+      cfg_walk_valid && !l1_walk_done |=> cfg_walk_valid && $stable(
+      cfg_walk_way
+  ))
   else $error("hsb_cfg: walk request dropped before done");
 
   assert property (@(posedge clk) disable iff (rst) l1_walk_done |=> !cfg_walk_valid && !busy)
