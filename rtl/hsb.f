@@ -2,6 +2,7 @@
 rtl/hsb_ram_sp.v
 rtl/hsb_cfg.v
 rtl/hsb_sq.v
+rtl/hsb_sb_search.v
 rtl/hsb_sb.v
 rtl/hsb_grp_amo.v
 rtl/hsb_grp.v

@@ -67,7 +67,6 @@ module hsb_sb #(
 
   localparam N = SB_ENTRIES;
   localparam W = COMMIT_WIDTH;
-  localparam P = LOAD_PORTS;
   localparam LANES = 2;
   localparam LINE_BITS = 42;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
@@ -710,69 +709,30 @@ module hsb_sb #(
   end
 
   // forwarding search, results one cycle later
-  reg [8*P-1:0] fwd_mask_reg;
-  reg [64*P-1:0] fwd_data_reg;
   reg amo_pending_reg;
 
-  generate
-    for (port = 0; port < P; port = port + 1) begin : g_search
-      wire [LINE_BITS-1:0] line = fwd_sb_addr[48*port+6+:LINE_BITS];
-      wire [2:0] dword = fwd_sb_addr[48*port+3+:3];
-      wire [7:0] load_bytes = byte_mask(fwd_sb_size[2*port+:2], fwd_sb_addr[48*port+:3]);
-      wire [N-1:0] hit;
-      wire [1:0] lane_hit;
-      reg [7:0] found;
-      reg [63:0] value;
-      reg [N-1:0] covered;
-      reg [N-1:0] pick;
-      integer byte_index;
-      integer source;
-
-      for (entry = 0; entry < N; entry = entry + 1) begin : g_hit
-        assign hit[entry] = line_entry[entry] && line_reg[entry*LINE_BITS+:LINE_BITS] == line;
-      end
-      assign lane_hit[0] = store0 && in_line_reg[0+:LINE_BITS] == line && in_dword_reg[2:0] == dword;
-      assign lane_hit[1] = store1 && in_line_reg[LINE_BITS+:LINE_BITS] == line &&
-          in_dword_reg[5:3] == dword;
-
-      always @* begin
-        found = 8'd0;
-        value = 64'd0;
-        for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
-          for (source = 0; source < N; source = source + 1)
-          covered[source] = hit[source] && mask_reg[source*64+8*dword+byte_index];
-          pick = youngest(covered, tail_reg);
-          for (source = 0; source < N; source = source + 1)
-          if (pick[source])
-            value[8*byte_index+:8] = value[8*byte_index+:8] |
-                data_reg[source*LINE_DATA_BITS+64*dword+8*byte_index+:8];
-          found[byte_index] = |covered;
-          // stores still in the acceptance stage are younger than every entry
-          if (lane_hit[0] && in_bytes_reg[byte_index]) begin
-            found[byte_index] = 1'b1;
-            value[8*byte_index+:8] = in_data_reg[8*byte_index+:8];
-          end
-          if (lane_hit[1] && in_bytes_reg[8+byte_index]) begin
-            found[byte_index] = 1'b1;
-            value[8*byte_index+:8] = in_data_reg[64+8*byte_index+:8];
-          end
-          if (!(found[byte_index] && load_bytes[byte_index] && fwd_sb_valid[port])) begin
-            found[byte_index] = 1'b0;
-            value[8*byte_index+:8] = 8'd0;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          fwd_mask_reg[8*port+:8] <= 8'd0;
-        end else begin
-          fwd_mask_reg[8*port+:8] <= found;
-        end
-        fwd_data_reg[64*port+:64] <= value;
-      end
-    end
-  endgenerate
+  hsb_sb_search #(
+      .SB_ENTRIES(SB_ENTRIES),
+      .LOAD_PORTS(LOAD_PORTS)
+  ) u_search (
+      .clk         (clk),
+      .rst         (rst),
+      .fwd_sb_valid(fwd_sb_valid),
+      .fwd_sb_addr (fwd_sb_addr),
+      .fwd_sb_size (fwd_sb_size),
+      .sb_fwd_mask (sb_fwd_mask),
+      .sb_fwd_data (sb_fwd_data),
+      .entry_search(line_entry),
+      .entry_line  (line_reg),
+      .entry_mask  (mask_reg),
+      .entry_data  (data_reg),
+      .tail        (tail_reg),
+      .lane_store  ({store1, store0}),
+      .lane_line   (in_line_reg),
+      .lane_dword  (in_dword_reg),
+      .lane_bytes  (in_bytes_reg),
+      .lane_data   (in_data_reg)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -782,8 +742,6 @@ module hsb_sb #(
     end
   end
 
-  assign sb_fwd_mask = fwd_mask_reg;
-  assign sb_fwd_data = fwd_data_reg;
   assign sb_fwd_amo_pending = amo_pending_reg;
 
 endmodule
