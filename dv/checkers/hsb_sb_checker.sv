@@ -11,6 +11,7 @@ module hsb_sb_checker #(
     input wire [EPOCH_BITS-1:0] cfg_epoch,
     input wire [COMMIT_WIDTH-1:0] sq_sb_valid,
     input wire [COMMIT_WIDTH-1:0] sb_sq_ready,
+    input wire sb_old_epoch,
     input wire sb_grp_valid,
     input wire [1:0] sb_grp_kind,
     input wire [$clog2(SB_ENTRIES)-1:0] sb_grp_head,
@@ -108,6 +109,19 @@ module hsb_sb_checker #(
   a_kind_known :
   assert property (@(posedge clk) disable iff (rst) sb_grp_valid |-> sb_grp_kind != 2'd3);
 
+  // old-epoch flag
+  logic old_entries;
+  always_comb begin
+    old_entries = 1'b0;
+    for (int i = 0; i < N; i++)
+    if (valid_reg[i] && epoch_reg[i*EPOCH_BITS+:EPOCH_BITS] != cfg_epoch) old_entries = 1'b1;
+  end
+  a_old_epoch_flag :
+  assert property (@(posedge clk) disable iff (rst) sb_old_epoch == old_entries);
+  a_old_epoch_group :
+  assert property (@(posedge clk) disable iff (rst)
+      sb_grp_valid && sb_grp_epoch != cfg_epoch |-> sb_old_epoch);
+
   // head item handshake
   a_done_valid :
   assert property (@(posedge clk) disable iff (rst) grp_sb_done |-> sb_grp_valid);
@@ -193,6 +207,17 @@ module hsb_sb_checker #(
       assert property (@(posedge clk) disable iff (rst)
           valid_reg[entry] && kind_reg[entry*2+:2] != 2'd0 |-> sealed_reg[entry]);
       // fences and amos hold no store bytes, so the forwarding search never sees them
+      // stores never merge into an entry of another epoch, and such an entry is sealed
+      a_old_epoch_kept :
+      assert property (@(posedge clk) disable iff (rst)
+          valid_reg[entry] && epoch_reg[entry*EPOCH_BITS+:EPOCH_BITS] != cfg_epoch &&
+          !(grp_sb_merge_valid && grp_sb_merge_index == entry) |=> !valid_reg[entry] || $stable(
+          mask_reg[entry*64+:64]
+      ));
+      a_old_epoch_sealed :
+      assert property (@(posedge clk) disable iff (rst)
+          valid_reg[entry] && epoch_reg[entry*EPOCH_BITS+:EPOCH_BITS] != cfg_epoch |=>
+          !valid_reg[entry] || sealed_reg[entry]);
       a_item_no_bytes :
       assert property (@(posedge clk) disable iff (rst)
           valid_reg[entry] && kind_reg[entry*2+:2] != 2'd0 |-> mask_reg[entry*64+:64] == '0);
@@ -224,6 +249,7 @@ bind hsb_sb hsb_sb_checker #(
     .cfg_epoch         (cfg_epoch),
     .sq_sb_valid       (sq_sb_valid),
     .sb_sq_ready       (sb_sq_ready),
+    .sb_old_epoch      (sb_old_epoch),
     .sb_grp_valid      (sb_grp_valid),
     .sb_grp_kind       (sb_grp_kind),
     .sb_grp_head       (sb_grp_head),

@@ -108,6 +108,9 @@ public:
     int grp_wait = 0;
     long lines_drained = 0;
     long groups_drained = 0;
+    long old_epoch_cycles = 0;
+    long old_epoch_fall = -1;
+    bool old_epoch_seen = false;
     long stores_sent = 0;
     std::vector<std::vector<uint64_t>> drained_lines;
 
@@ -117,6 +120,7 @@ public:
     int fwd_seal_percent = 1;
     int seal_req_percent = 0;
     bool seal_req_now = false;
+    bool config_moved = false;
     std::vector<uint64_t> search_lines;
 
     explicit Bench(uint64_t seed) : random(seed) {
@@ -407,12 +411,24 @@ public:
         drive_group();
         dut->eval();
 
+        // old-epoch flag, from the entries held before this cycle's updates
+        bool old_expected = false;
+        for (const SbEntry& entry : model.entries) old_expected |= entry.epoch != model.cfg.epoch;
+        if ((bool)dut->sb_old_epoch != old_expected)
+            result.fail(std::string("old-epoch flag ") + (old_expected ? "low" : "high") + " in cycle " +
+                        std::to_string(cycle));
+        if (dut->sb_old_epoch) old_epoch_cycles++;
+        if (old_epoch_seen && !dut->sb_old_epoch) old_epoch_fall = cycle;
+        old_epoch_seen = dut->sb_old_epoch;
+
         // transfers of the previous cycle, with their merge flags
         if (getenv("SB_TRACE") && (dut->cfg_seal_req || dut->fwd_sb_seal || dut->grp_sb_done))
             printf("trace %ld seal_req %d fwd_seal %d done %d\n", cycle, dut->cfg_seal_req, dut->fwd_sb_seal,
                    dut->grp_sb_done);
         model.note_cycle(cycle);
-        if (dut->cfg_seal_req) {
+        // a change of rank modulus or narrow mode seals as the pulse does
+        if (dut->cfg_seal_req || config_moved) {
+            config_moved = false;
             model.seal_all();
             model.last_seal_event = cycle;
         }
@@ -736,6 +752,159 @@ static void test_reset() {
     report("reset_mid_traffic", bench.result);
 }
 
+
+// begin an epoch the way the configuration block does: seal pulse and new epoch together
+static void next_epoch(Bench& bench) {
+    bench.model.cfg.epoch = (bench.model.cfg.epoch + 1) % 4;
+    bench.seal_req_now = true;
+}
+
+static Bench* quiet_bench(uint64_t seed, int mode, int narrow) {
+    Bench* bench = new Bench(seed);
+    bench->model.cfg.mode = mode;
+    bench->model.cfg.narrow = narrow;
+    bench->model.cfg.drain_timer = 1000;
+    bench->model.cfg.watermark = SB_ENTRIES;
+    bench->reset(3);
+    bench->search_percent = 0;
+    bench->fwd_seal_percent = 0;
+    bench->valid_percent = 100;
+    bench->done_delay_max = 0;
+    return bench;
+}
+
+// a store that meets the epoch change in the entry stage or in the acceptance stage
+// takes a new entry, and a later store of the new epoch merges into that one
+static void test_epoch_no_merge(bool at_acceptance) {
+    std::unique_ptr<Bench> bench(quiet_bench(41 + at_acceptance, MODE_GROUPS, 0));
+    const uint64_t line = 0x700;
+    bench->queue.push_back(store(line, 0, 3, 0x1111));
+    bench->step(true);
+    bench->step(false);
+    bench->step(false);
+    // hold the old entry in the sb so the flag stays high
+    bench->done_delay_min = 20;
+    bench->done_delay_max = 20;
+    bench->queue.push_back(store(line, 8, 3, 0x2222));
+    if (at_acceptance) {
+        next_epoch(*bench);
+        bench->step(true);
+    } else {
+        bench->step(true);
+        next_epoch(*bench);
+        bench->step(false);
+    }
+    bench->step(false);
+    bench->queue.push_back(store(line, 16, 3, 0x3333));
+    bench->step(true);
+    bench->step(false);
+    std::vector<int> expect = {0, 0, 1};
+    if (bench->model.merge_log != expect) bench->result.fail("merge flags across the epoch change");
+    if (bench->model.entries.size() != 2 || bench->model.entries[0].epoch == bench->model.entries[1].epoch)
+        bench->result.fail("expected one entry in each epoch");
+    long start = bench->cycle;
+    bench->drain(200);
+    if (bench->old_epoch_cycles == 0) bench->result.fail("old-epoch flag never seen high");
+    if (bench->old_epoch_fall < start) bench->result.fail("old-epoch flag did not fall in the drain");
+    report(at_acceptance ? "epoch_no_merge_acceptance" : "epoch_no_merge_entry", bench->result);
+}
+
+// an epoch change seals the open region as one batch of the old epoch
+static void test_epoch_seal() {
+    std::unique_ptr<Bench> bench(quiet_bench(43, MODE_GROUPS, 0));
+    bench->done_delay_min = 4;
+    bench->done_delay_max = 4;
+    const int lines = GROUP_LINES / 2;
+    for (int k = 0; k < lines; k++) bench->queue.push_back(store(0x800 + k, 0, 3, 0x10 + k));
+    while (!bench->queue.empty()) bench->step(true);
+    bench->step(false);
+    bench->step(false);
+    if (bench->dut->sb_grp_valid) bench->result.fail("group shown before the change");
+    next_epoch(*bench);
+    for (int k = 0; k < lines; k++) bench->queue.push_back(store(0x800 + k, 8, 3, 0x20 + k));
+    while (!bench->queue.empty()) bench->step(true);
+    bench->step(false);
+    for (int merged : bench->model.merge_log)
+        if (merged) bench->result.fail("a store merged across the epoch change");
+    bench->drain(400);
+    if (bench->drained_lines.empty() || (int)bench->drained_lines[0].size() != lines)
+        bench->result.fail("old region not drained as one group");
+    report("epoch_seal", bench->result);
+}
+
+// changes in mid-traffic as the configuration block runs them: new epoch and seal, narrow
+// mode when the modulus moves, the new modulus once no old entry is left, commit later
+static void test_change_sequence(const std::string& name, int mode, uint64_t seed) {
+    Bench bench(seed);
+    bench.model.cfg.mode = mode;
+    bench.model.cfg.narrow = 0;
+    bench.model.cfg.rank_bits = 8;
+    bench.model.cfg.drain_timer = 8 + (int)(seed % 40);
+    bench.model.cfg.watermark = SB_ENTRIES * 3 / 4;
+    bench.reset(3);
+    bench.done_delay_max = 8;
+    std::vector<uint64_t> lines;
+    for (int k = 0; k < 10; k++) lines.push_back(0x3000 + k);
+    for (int k = 1; k < 5; k++) lines.push_back(0x3000 + k + ((uint64_t)k << 6));
+    bench.search_lines = lines;
+    const int ops = 3000;
+    for (int k = 0; k < ops; k++) bench.queue.push_back(bench.random_op(lines, 1, 1));
+    int pending_rank = -1;
+    long changes = 0;
+    long next_change = 50;
+    long commit_at = -1;
+    while (!bench.queue.empty() && bench.cycle < 100 * ops) {
+        bool old = false;
+        for (const SbEntry& entry : bench.model.entries) old |= entry.epoch != bench.model.cfg.epoch;
+        if (pending_rank >= 0 && !old) {
+            if (pending_rank != bench.model.cfg.rank_bits) bench.config_moved = true;
+            bench.model.cfg.rank_bits = pending_rank;
+            pending_rank = -1;
+            commit_at = bench.cycle + 20 + (long)bench.roll(60);
+        } else if (pending_rank < 0 && commit_at >= 0 && bench.cycle >= commit_at) {
+            bench.model.cfg.narrow = 0;
+            bench.seal_req_now = true;
+            commit_at = -1;
+        } else if (pending_rank < 0 && bench.cycle >= next_change) {
+            int rank = bench.roll(2) ? 6 : 8;
+            next_epoch(bench);
+            if (rank != bench.model.cfg.rank_bits) bench.model.cfg.narrow = 1;
+            pending_rank = rank;
+            changes++;
+            next_change = bench.cycle + 30 + (long)bench.roll(120);
+        }
+        bench.step(true);
+    }
+    if (pending_rank >= 0) {
+        bench.drain(2000);
+        bench.model.cfg.rank_bits = pending_rank;
+    }
+    bench.drain(2000);
+    char text[120];
+    snprintf(text, sizeof text, "changes %ld merges %ld groups %ld old-epoch cycles %ld", changes, bench.model.merges,
+             bench.groups_drained, bench.old_epoch_cycles);
+    if (changes < 10) bench.result.fail(std::string("too few changes: ") + text);
+    report(name, bench.result, text);
+}
+
+// P, Q, P, P: merges only into the youngest entry, every group one line
+static void test_youngest_rule(const std::string& name, int mode, int narrow) {
+    std::unique_ptr<Bench> bench(quiet_bench(47, mode, narrow));
+    const uint64_t p = 0x900, q = 0x901;
+    std::vector<uint64_t> order = {p, q, p, p};
+    for (size_t k = 0; k < order.size(); k++) {
+        bench->queue.push_back(store(order[k], 8 * (int)k, 3, 0x4444 + k));
+        bench->step(true);
+        bench->step(false);
+    }
+    std::vector<int> expect = {0, 0, 0, mode == MODE_NONE ? 0 : 1};
+    if (bench->model.merge_log != expect) bench->result.fail("merge flags differ from the youngest-entry rule");
+    bench->drain(200);
+    for (auto& group : bench->drained_lines)
+        if (group.size() != 1) bench->result.fail("a group of more than one line");
+    report(name, bench->result);
+}
+
 int main(int argc, char** argv) {
     g_argc = argc;
     g_argv = argv;
@@ -753,6 +922,15 @@ int main(int argc, char** argv) {
     test_amo_reuse();
     test_mode_changes(5);
     test_reset();
+    test_epoch_no_merge(false);
+    test_epoch_no_merge(true);
+    test_epoch_seal();
+    test_youngest_rule("narrow_youngest_only", MODE_GROUPS, 1);
+    test_youngest_rule("youngest_mode_rule", MODE_YOUNGEST, 0);
+    test_youngest_rule("no_coalescing_rule", MODE_NONE, 0);
+    test_change_sequence("change_sequence_groups", MODE_GROUPS, 51);
+    test_change_sequence("change_sequence_youngest", MODE_YOUNGEST, 52);
+    test_change_sequence("change_sequence_none", MODE_NONE, 53);
     printf("%d passed, %d failed\n", passed, failed);
     return failed == 0 ? 0 : 1;
 }
