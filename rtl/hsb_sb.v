@@ -78,23 +78,6 @@ module hsb_sb #(
   localparam [IDX_BITS:0] ENTRY_TOTAL = ENTRY_TOTAL_WIDE[IDX_BITS:0];
   localparam [COUNT_BITS-1:0] GROUP_LIMIT = GROUP_LIMIT_WIDE[COUNT_BITS-1:0];
 
-  // youngest set bit, where the entries below the tail are the younger segment
-  function automatic [N-1:0] youngest;
-    input [N-1:0] candidates;
-    input [IDX_BITS-1:0] tail;
-    reg [N-1:0] below;
-    reg [N-1:0] part;
-    reg [N-1:0] higher;
-    integer step;
-    begin
-      below  = ~({N{1'b1}} << tail);
-      part   = ((candidates & below) != {N{1'b0}}) ? (candidates & below) : (candidates & ~below);
-      higher = part >> 1;
-      for (step = 1; step < N; step = step * 2) higher = higher | (higher >> step);
-      youngest = part & ~higher;
-    end
-  endfunction
-
   function automatic [IDX_BITS-1:0] encode;
     input [N-1:0] onehot;
     integer i;
@@ -253,7 +236,7 @@ module hsb_sb #(
   assign ready[1] = !rst && W > 1 && free_entries > {{IDX_BITS{1'b0}}, 1'b1};
   wire [LANES-1:0] accept = xfer_valid & ready;
 
-  // stage-0 line and rank search of incoming stores
+  // stage-0 line and rank search of incoming stores, in hsb_sb_search
   wire [LANES*LINE_BITS-1:0] xfer_line;
   wire [N*LANES-1:0] xfer_line_hit;
   wire [N*LANES-1:0] xfer_rank_hit;
@@ -265,17 +248,7 @@ module hsb_sb #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_xfer
       wire [LINE_BITS-1:0] line = xfer_addr[48*lane+6+:LINE_BITS];
-      wire [N-1:0] line_match;
-      wire [N-1:0] rank_match;
       assign xfer_line[lane*LINE_BITS+:LINE_BITS] = line;
-      for (entry = 0; entry < N; entry = entry + 1) begin : g_match
-        wire [LINE_BITS-1:0] entry_line = line_reg[entry*LINE_BITS+:LINE_BITS];
-        assign line_match[entry] = line_entry[entry] && entry_line == line;
-        assign rank_match[entry] = line_entry[entry] &&
-            ((entry_line[RANK_BITS-1:0] ^ line[RANK_BITS-1:0]) & rank_mask) == {RANK_BITS{1'b0}};
-      end
-      assign xfer_line_hit[lane*N+:N] = youngest(line_match, tail_reg);
-      assign xfer_rank_hit[lane*N+:N] = youngest(rank_match, tail_reg);
       for (other = 0; other < LANES; other = other + 1) begin : g_fresh
         wire [LINE_BITS-1:0] other_line = in_line_reg[other*LINE_BITS+:LINE_BITS];
         assign xfer_fresh_line[lane*LANES+other] = other_line == line;
@@ -708,7 +681,7 @@ module hsb_sb #(
     end
   end
 
-  // forwarding search, results one cycle later
+  // entry searches, forwarding results one cycle later
   reg amo_pending_reg;
 
   hsb_sb_search #(
@@ -727,6 +700,10 @@ module hsb_sb #(
       .entry_mask  (mask_reg),
       .entry_data  (data_reg),
       .tail        (tail_reg),
+      .store_line  (xfer_line),
+      .rank_mask   (rank_mask),
+      .store_hit   (xfer_line_hit),
+      .rank_hit    (xfer_rank_hit),
       .lane_store  ({store1, store0}),
       .lane_line   (in_line_reg),
       .lane_dword  (in_dword_reg),

@@ -19,6 +19,12 @@ module hsb_sb_search #(
     input wire [    SB_ENTRIES*512-1:0] entry_data,
     input wire [$clog2(SB_ENTRIES)-1:0] tail,
 
+    // youngest entry of each offered store's line and rank
+    input  wire [            83:0] store_line,
+    input  wire [            14:0] rank_mask,
+    output wire [2*SB_ENTRIES-1:0] store_hit,
+    output wire [2*SB_ENTRIES-1:0] rank_hit,
+
     // stores in the entry stage
     input wire [  1:0] lane_store,
     input wire [ 83:0] lane_line,
@@ -32,6 +38,7 @@ module hsb_sb_search #(
   localparam LINE_BITS = 42;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
   localparam DWORDS = 8;
+  localparam RANK_BITS = 15;
 
   // youngest set bit, where the entries below the tail are the younger segment
   function automatic [N-1:0] youngest;
@@ -72,6 +79,20 @@ module hsb_sb_search #(
   genvar lane;
   genvar byte_index;
   generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_store
+      wire [LINE_BITS-1:0] line = store_line[lane*LINE_BITS+:LINE_BITS];
+      wire [N-1:0] line_match;
+      wire [N-1:0] rank_match;
+      for (entry = 0; entry < N; entry = entry + 1) begin : g_match
+        wire [LINE_BITS-1:0] this_line = entry_line[entry*LINE_BITS+:LINE_BITS];
+        assign line_match[entry] = entry_search[entry] && this_line == line;
+        assign rank_match[entry] = entry_search[entry] &&
+            ((this_line[RANK_BITS-1:0] ^ line[RANK_BITS-1:0]) & rank_mask) == {RANK_BITS{1'b0}};
+      end
+      assign store_hit[lane*N+:N] = youngest(line_match, tail);
+      assign rank_hit[lane*N+:N]  = youngest(rank_match, tail);
+    end
+
     for (port = 0; port < P; port = port + 1) begin : g_port
       wire [LINE_BITS-1:0] line = fwd_sb_addr[48*port+6+:LINE_BITS];
       wire [2:0] dword = fwd_sb_addr[48*port+3+:3];
