@@ -25,8 +25,10 @@ Units
        SB, the SQ half of the forwarding search
    * - ``hsb_sb``
      - SB entries
-     - coalescing by mode, group formation, sealing, the SB half of the
-       forwarding search, the head item for the sequencer
+     - coalescing by mode, group formation, sealing, epochs and the head item
+       for the sequencer, with the searches over the entries in the submodule
+       ``hsb_sb_search`` (the SB half of the forwarding search and the line
+       and rank match of each store offered by the SQ)
    * - ``hsb_grp``
      - the item being drained
      - rank order, prefetches, lock phase, merge of old data, bulk write and
@@ -45,7 +47,8 @@ Units
      - snoop acceptance, issue and replay, snoop responses, CompAck, notices
    * - ``hsb_cfg``
      - registers and counters
-     - APB, mode, narrow mode, rank modulus, events
+     - APB, mode, narrow mode, rank modulus, the change sequence (epoch, drain
+       wait, way walk), events
    * - ``hsb_ram_sp``
      - one single-port RAM
      - wrapper in front of every SRAM; behavioural model for simulation
@@ -107,6 +110,67 @@ committed), ``sb_ev_merge`` (a bit per lane, store merged),
 ``snp_ev_park``, ``snp_ev_nack``, and the errors ``mshr_err`` and
 ``snp_err``.
 
+Change sequence
+---------------
+
+``hsb_cfg`` runs a way-enable or rank-cap change through three states: idle,
+drain and walk. STATUS bit 0 (busy) and ``cfg_lock_hold`` are high in the
+drain and walk states. The WAY_ENABLE and RANK_CAP registers read back the
+value written, while ``cfg_way_enable`` and ``cfg_rank_bits`` keep the values
+in force until the drain ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - what happens
+   * - t
+     - The write is accepted. The target modulus is computed from the new way
+       mask and cap, and the newly disabled way, if any, is recorded.
+   * - t+1
+     - The drain state starts. ``cfg_epoch`` shows the new epoch,
+       ``cfg_seal_req`` pulses, and ``cfg_narrow`` is set if the target
+       modulus differs from ``cfg_rank_bits``.
+   * - d (first cycle from t+1 with ``sb_old_epoch`` low)
+     - The drain ends.
+   * - d+1
+     - ``cfg_way_enable`` and ``cfg_rank_bits`` (STATUS bits 11:8) take the
+       new values. With a way to walk, ``cfg_walk_valid`` rises with
+       ``cfg_walk_way``. Otherwise busy clears and done is set.
+   * - w (``l1_walk_done``)
+     - The walk ends.
+   * - w+1
+     - ``cfg_walk_valid`` is low, busy clears and done is set.
+
+A change with an empty SB and no walk is therefore done two cycles after the
+write. The drain can be decided from t+1 because ``sb_old_epoch`` is
+combinational over the entry flags. An entry written by the SB entry stage in
+cycle t carries the old epoch and is valid in t+1, and a store that reaches
+the entry stage in t+1 or later takes the new epoch. Committed stores that
+are still in the SQ or in the SB acceptance stage at the write join the new
+epoch, which the interface specification allows.
+
+Narrow mode is set only by a change start and cleared only by COMMIT. The
+epoch is two bits wide, and at most two epochs are in the SB at once, because
+a change ends only after the old one has drained.
+
+Epochs in the SB
+----------------
+
+Each SB entry records ``cfg_epoch`` in the cycle in which the entry stage
+creates it. The SB registers ``cfg_mode``, ``cfg_narrow``, ``cfg_rank_bits``
+and ``cfg_epoch`` every cycle, and a difference from the registered copy seals
+every valid entry ahead of lane 0, as ``cfg_seal_req`` does. A store in the
+entry stage in the first cycle of a new epoch therefore takes a new entry.
+Merges go only into unsealed entries and a batch never spans a seal, so no
+store merges across an epoch and every entry of a group carries one epoch.
+Lane 1 is also sealed off from lane 0 in that cycle, because its rank compare
+with lane 0 was made with the old modulus.
+
+``sb_old_epoch`` is the OR over valid entries of an epoch other than
+``cfg_epoch``. It falls in the cycle after the ``grp_sb_done`` that frees the
+last old entry.
+
 SQ to SB transfer
 -----------------
 
@@ -144,6 +208,11 @@ computed from the contents seen in S0:
 ``hsb_fwd`` combines per byte: the SQ byte wins over the SB byte. A load whose
 bytes are all covered completes from the stores. ``fwd_sb_seal`` pulses when a
 load sees partial cover involving the SB; the SB seals its open region.
+
+``hsb_sb_search`` takes each entry's doubleword with a one-hot select over
+fixed slices of that entry, picks per byte the youngest covering entry with
+the tail pointer, and lets a store in the SB entry stage override both,
+because it is younger than every entry.
 
 SB search contents include every SB entry that holds data: unsealed, sealed,
 locked and being written. An SB entry stops being searched only after
