@@ -13,10 +13,8 @@ module hsb_l1 #(
     input wire               clk,
     input wire               rst,
     input wire [L1_WAYS-1:0] cfg_way_enable,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire cfg_walk_valid,
     input wire [$clog2(L1_WAYS)-1:0] cfg_walk_way,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire l1_walk_done,
 
     // load lookups
@@ -59,6 +57,7 @@ module hsb_l1 #(
     input  wire                           mshr_l1_fill_pinned,
     input  wire [    $clog2(L1_WAYS)-1:0] mshr_l1_fill_way,
     input  wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
+    input  wire                           mshr_l1_fill_wb_valid,
     input  wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_fill_wb_index,
     input  wire [                  511:0] mshr_l1_fill_data,
     output wire                           l1_mshr_fill_ready,
@@ -74,6 +73,16 @@ module hsb_l1 #(
     output wire                          l1_mshr_wb_take_valid,
     output wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
     output wire [     SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
+
+    // walk write-back buffers
+    output wire                          l1_mshr_walk_claim,
+    input  wire                          mshr_l1_walk_spare_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] mshr_l1_walk_spare_index,
+    output wire                          l1_mshr_walk_take,
+    output wire                          l1_mshr_walk_res_valid,
+    output wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
+    output wire                          l1_mshr_walk_res_victim,
+    output wire [                  41:0] l1_mshr_walk_res_line,
 
     // group sequencer requests
     input  wire                           grp_l1_valid,
@@ -114,6 +123,7 @@ module hsb_l1 #(
   localparam TAG_BITS = LINE_BITS - SET_BITS;
   localparam ROW_BITS = L1_WAYS * TAG_BITS;
   localparam ENTRIES = L1_SETS * L1_WAYS;
+  localparam WB_IDX_BITS = $clog2(WB_BUFFERS);
 
   // maintenance tag copy
   wire                 tag_read_valid;
@@ -152,6 +162,42 @@ module hsb_l1 #(
   wire [        511:0] maint_wdata;
   wire [        511:0] maint_rdata;
 
+  // way walk
+  wire                   walk_valid;
+  wire [   SET_BITS-1:0] walk_set;
+  wire                   walk_buffer;
+  wire [WB_IDX_BITS-1:0] walk_wb_index;
+  wire                   walk_take;
+  wire                   walk_in_flight;
+  wire                   walk_release_valid;
+  wire [WB_IDX_BITS-1:0] walk_release_index;
+
+  hsb_l1_walk #(
+      .L1_SETS   (L1_SETS),
+      .L1_WAYS   (L1_WAYS),
+      .WB_BUFFERS(WB_BUFFERS)
+  ) u_walk (
+      .clk                     (clk),
+      .rst                     (rst),
+      .cfg_way_enable          (cfg_way_enable),
+      .cfg_walk_valid          (cfg_walk_valid),
+      .cfg_walk_way            (cfg_walk_way),
+      .l1_walk_done            (l1_walk_done),
+      .state_vec               (state_vec),
+      .l1_mshr_walk_claim      (l1_mshr_walk_claim),
+      .mshr_l1_walk_spare_valid(mshr_l1_walk_spare_valid),
+      .mshr_l1_walk_spare_index(mshr_l1_walk_spare_index),
+      .l1_mshr_walk_take       (l1_mshr_walk_take),
+      .release_valid           (walk_release_valid),
+      .release_index           (walk_release_index),
+      .step_valid              (walk_valid),
+      .step_set                (walk_set),
+      .step_buffer             (walk_buffer),
+      .step_wb_index           (walk_wb_index),
+      .step_take               (walk_take),
+      .step_in_flight          (walk_in_flight)
+  );
+
   hsb_l1_pipe #(
       .L1_SETS      (L1_SETS),
       .L1_WAYS      (L1_WAYS),
@@ -188,6 +234,7 @@ module hsb_l1 #(
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
+      .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),
       .mshr_l1_fill_wb_index        (mshr_l1_fill_wb_index),
       .mshr_l1_fill_data            (mshr_l1_fill_data),
       .l1_mshr_fill_ready           (l1_mshr_fill_ready),
@@ -201,6 +248,19 @@ module hsb_l1 #(
       .l1_mshr_wb_take_valid        (l1_mshr_wb_take_valid),
       .l1_mshr_wb_take_index        (l1_mshr_wb_take_index),
       .l1_mshr_wb_take_id           (l1_mshr_wb_take_id),
+      .walk_valid                   (walk_valid),
+      .walk_set                     (walk_set),
+      .walk_way                     (cfg_walk_way),
+      .walk_buffer                  (walk_buffer),
+      .walk_wb_index                (walk_wb_index),
+      .walk_take                    (walk_take),
+      .walk_in_flight               (walk_in_flight),
+      .walk_release_valid           (walk_release_valid),
+      .walk_release_index           (walk_release_index),
+      .l1_mshr_walk_res_valid       (l1_mshr_walk_res_valid),
+      .l1_mshr_walk_res_index       (l1_mshr_walk_res_index),
+      .l1_mshr_walk_res_victim      (l1_mshr_walk_res_victim),
+      .l1_mshr_walk_res_line        (l1_mshr_walk_res_line),
       .grp_l1_valid                 (grp_l1_valid),
       .grp_l1_op                    (grp_l1_op),
       .grp_l1_line                  (grp_l1_line),
@@ -339,7 +399,5 @@ module hsb_l1 #(
       .l1_fwd_data_grant(l1_fwd_data_grant),
       .l1_fwd_data      (l1_fwd_data)
   );
-
-  assign l1_walk_done = 1'b0;
 
 endmodule

@@ -46,6 +46,7 @@ module hsb_l1_pipe #(
     input  wire                    mshr_l1_fill_pinned,
     input  wire [    WAY_BITS-1:0] mshr_l1_fill_way,
     input  wire [   SLOT_BITS-1:0] mshr_l1_fill_slot,
+    input  wire                    mshr_l1_fill_wb_valid,
     input  wire [ WB_IDX_BITS-1:0] mshr_l1_fill_wb_index,
     input  wire [           511:0] mshr_l1_fill_data,
     output wire                    l1_mshr_fill_ready,
@@ -61,6 +62,21 @@ module hsb_l1_pipe #(
     output wire                            l1_mshr_wb_take_valid,
     output wire [         WB_IDX_BITS-1:0] l1_mshr_wb_take_index,
     output wire [       SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
+
+    // way walk
+    input  wire                   walk_valid,
+    input  wire [   SET_BITS-1:0] walk_set,
+    input  wire [   WAY_BITS-1:0] walk_way,
+    input  wire                   walk_buffer,
+    input  wire [WB_IDX_BITS-1:0] walk_wb_index,
+    output wire                   walk_take,
+    output wire                   walk_in_flight,
+    input  wire                   walk_release_valid,
+    input  wire [WB_IDX_BITS-1:0] walk_release_index,
+    output wire                   l1_mshr_walk_res_valid,
+    output wire [WB_IDX_BITS-1:0] l1_mshr_walk_res_index,
+    output wire                   l1_mshr_walk_res_victim,
+    output wire [  LINE_BITS-1:0] l1_mshr_walk_res_line,
 
     // group sequencer requests
     input  wire                 grp_l1_valid,
@@ -128,9 +144,11 @@ module hsb_l1_pipe #(
   localparam OP_SNOOP = 2'd0;
   localparam OP_FILL = 2'd1;
   localparam OP_GROUP = 2'd2;
+  localparam OP_WALK = 2'd3;
 
-  // m0 issue: snoop, then fill, then group request
+  // m0 issue: snoop, then fill or walk step in turn, then group request
   wire                      issue_hold;
+  wire                      walk_ahead;
   wire                      snoop_take;
   wire                      fill_take;
   wire                      group_take;
@@ -154,6 +172,9 @@ module hsb_l1_pipe #(
   reg                       m1_fill_pinned_reg;
   reg  [      WAY_BITS-1:0] m1_fill_way_reg;
   reg  [   WB_IDX_BITS-1:0] m1_wb_index_reg;
+  reg                       m1_fill_buffer_reg;
+  reg  [      WAY_BITS-1:0] m1_walk_way_reg;
+  reg                       m1_walk_buffer_reg;
   reg  [               1:0] m1_group_op_reg;
   reg                       m1_need_data_reg;
   reg                       m1_pass_reg;
@@ -162,6 +183,7 @@ module hsb_l1_pipe #(
   // lock squash
   reg                       squash_valid_reg;
   reg                       squash_pass_reg;
+  reg                       walk_first_reg;
 
   // m2 stage
   reg                       m2_snoop_reg;
@@ -180,6 +202,9 @@ module hsb_l1_pipe #(
   reg                       m2_victim_reg;
   reg  [     LINE_BITS-1:0] m2_victim_line_reg;
   reg  [   WB_IDX_BITS-1:0] m2_wb_index_reg;
+  reg                       m2_walk_reg;
+  reg                       m2_walk_buffer_reg;
+  reg                       m2_walk_victim_reg;
 
   // m3 stage and the spare output slot behind a fill
   reg                       m3_write_reg;
@@ -194,24 +219,31 @@ module hsb_l1_pipe #(
   reg                       m3_victim_reg;
   reg  [     LINE_BITS-1:0] m3_victim_line_reg;
   reg  [   WB_IDX_BITS-1:0] m3_wb_index_reg;
+  reg                       m3_walk_reg;
   reg                       m4_merge_reg;
   reg  [RDATA_TAG_BITS-1:0] m4_merge_tag_reg;
   reg  [             511:0] fill_data_m3_reg;
 
+  // A walk step that lost a slot to a fill goes ahead of the next fill, so fills and the
+  // walk share what snoops leave.
   assign issue_hold = m1_valid_reg & (m1_op_reg == OP_FILL);
+  assign walk_ahead = walk_valid & walk_first_reg;
   assign l1_snp_ready = ~rst & ~issue_hold;
-  assign l1_mshr_fill_ready = ~rst & ~issue_hold & ~snp_l1_valid;
-  assign l1_grp_ready = ~rst & ~issue_hold & ~snp_l1_valid & ~mshr_l1_fill_valid;
+  assign l1_mshr_fill_ready = ~rst & ~issue_hold & ~snp_l1_valid & ~walk_ahead;
+  assign walk_take = walk_valid & ~rst & ~issue_hold & ~snp_l1_valid
+      & (walk_first_reg | ~mshr_l1_fill_valid);
+  assign l1_grp_ready = ~rst & ~issue_hold & ~snp_l1_valid & ~mshr_l1_fill_valid & ~walk_valid;
 
   assign snoop_take = snp_l1_valid & l1_snp_ready;
   assign fill_take = mshr_l1_fill_valid & l1_mshr_fill_ready;
   assign group_take = grp_l1_valid & l1_grp_ready;
-  assign m0_valid = snoop_take | fill_take | group_take;
-  assign m0_op = snp_l1_valid ? OP_SNOOP : mshr_l1_fill_valid ? OP_FILL : OP_GROUP;
+  assign m0_valid = snoop_take | fill_take | walk_take | group_take;
+  assign m0_op = snp_l1_valid ? OP_SNOOP : fill_take ? OP_FILL : walk_take ? OP_WALK : OP_GROUP;
   assign m0_line            = snp_l1_valid ? snp_l1_line :
-                              mshr_l1_fill_valid ? mshr_l1_fill_line : grp_l1_line;
+                              fill_take ? mshr_l1_fill_line :
+                              walk_take ? {{(LINE_BITS - SET_BITS) {1'b0}}, walk_set} : grp_l1_line;
   assign m0_slot            = snp_l1_valid ? snp_l1_slot :
-                              mshr_l1_fill_valid ? mshr_l1_fill_slot : grp_l1_slot;
+                              fill_take ? mshr_l1_fill_slot : grp_l1_slot;
 
   assign tag_read_valid = m0_valid;
   assign tag_read_set = m0_line[SET_BITS-1:0];
@@ -238,7 +270,10 @@ module hsb_l1_pipe #(
       m1_fill_dataless_reg <= mshr_l1_fill_dataless;
       m1_fill_pinned_reg   <= mshr_l1_fill_pinned;
       m1_fill_way_reg      <= mshr_l1_fill_way;
-      m1_wb_index_reg      <= mshr_l1_fill_wb_index;
+      m1_wb_index_reg      <= walk_take ? walk_wb_index : mshr_l1_fill_wb_index;
+      m1_fill_buffer_reg   <= mshr_l1_fill_wb_valid;
+      m1_walk_way_reg      <= walk_way;
+      m1_walk_buffer_reg   <= walk_buffer;
       m1_group_op_reg      <= grp_l1_op;
       m1_need_data_reg     <= grp_l1_need_data;
       m1_pass_reg          <= grp_l1_pass;
@@ -282,9 +317,12 @@ module hsb_l1_pipe #(
   wire is_snoop = m1_valid_reg & (m1_op_reg == OP_SNOOP);
   wire is_fill = m1_valid_reg & (m1_op_reg == OP_FILL);
   wire is_group = m1_valid_reg & (m1_op_reg == OP_GROUP);
+  wire is_walk = m1_valid_reg & (m1_op_reg == OP_WALK);
 
-  assign repl_candidate = cfg_way_enable & ~set_lock & ~set_pin;
-  assign repl_invalid   = ~way_valid;
+  // a fill without a write-back buffer may only take a clean or invalid way
+  assign repl_candidate = cfg_way_enable & ~set_lock & ~set_pin
+      & ~(way_dirty & {L1_WAYS{~m1_fill_buffer_reg}});
+  assign repl_invalid = ~way_valid;
 
   // snoop decision
   wire snoop_shared = m1_snoop_op_reg == `HSB_SNP_SHARED;
@@ -296,11 +334,14 @@ module hsb_l1_pipe #(
   reg [WB_IDX_BITS-1:0] buffer_index;
   integer buffer;
 
-  // the buffer of a dirty victim in m3 may not show in mshr_wb_valid yet
-  wire victim_match = m3_victim_reg & (m3_victim_line_reg == m1_line_reg);
+  // the buffer of a dirty victim in m2 or m3 may not show in mshr_wb_valid yet
+  wire fill_victim_match = m3_victim_reg & (m3_victim_line_reg == m1_line_reg);
+  wire walk_victim_match = m2_walk_victim_reg & (m2_victim_line_reg == m1_line_reg);
+  wire victim_match = fill_victim_match | walk_victim_match;
 
   always @* begin
-    buffer_index = victim_match ? m3_wb_index_reg : {WB_IDX_BITS{1'b0}};
+    buffer_index = fill_victim_match ? m3_wb_index_reg :
+        walk_victim_match ? m2_wb_index_reg : {WB_IDX_BITS{1'b0}};
     for (buffer = 0; buffer < WB_BUFFERS; buffer = buffer + 1) begin
       buffer_match[buffer] = mshr_wb_valid[buffer] &&
           mshr_wb_line[buffer*LINE_BITS+:LINE_BITS] == m1_line_reg;
@@ -335,8 +376,14 @@ module hsb_l1_pipe #(
   wire fill_victim = fill_evict & way_dirty[fill_way];
   wire fill_locks = is_fill & fill_alloc & m1_fill_lock_reg;
   wire fill_reports = is_fill & m1_fill_lock_reg;
-  wire fill_writes = is_fill & fill_alloc & ~m1_fill_dataless_reg;
-  wire fill_reads = fill_victim | (fill_locks & m1_fill_dataless_reg);
+
+  // A grant for a line that is already dirty or locked here is older than that copy, so the
+  // copy and its state stay and the grant data is dropped. A locked install then merges the
+  // copy, as a dataless grant does.
+  wire fill_keep = hit & (hit_dirty | hit_locked);
+  wire fill_writes = is_fill & fill_alloc & ~m1_fill_dataless_reg & ~fill_keep;
+  wire fill_copy = m1_fill_dataless_reg | fill_keep;
+  wire fill_reads = fill_victim | (fill_locks & fill_copy);
   wire fill_late_merge = fill_locks & ~m1_fill_dataless_reg & fill_victim;
   wire [LINE_BITS-1:0] victim_line = {tag_read_row[fill_way*TAG_BITS+:TAG_BITS], m1_set};
   wire [1:0] fill_install_state =
@@ -384,12 +431,19 @@ module hsb_l1_pipe #(
     end
   end
 
+  // walk step
+  wire [1:0] walk_state = set_state[2*m1_walk_way_reg+:2];
+  wire walk_acts = is_walk & (walk_state != `HSB_ST_I);
+  wire walk_victim = is_walk & (walk_state == `HSB_ST_M);
+  wire [LINE_BITS-1:0] walk_line = {tag_read_row[m1_walk_way_reg*TAG_BITS+:TAG_BITS], m1_set};
+
   // state, lock, pin and replacement updates
   assign update_valid       = m1_valid_reg;
   assign update_set         = m1_set;
-  assign update_way         = is_fill ? fill_way : hit_way;
-  assign update_state_write = snoop_acts | (is_fill & fill_alloc);
-  assign update_state       = is_fill ? fill_install_state : snoop_shared ? `HSB_ST_S : `HSB_ST_I;
+  assign update_way         = is_fill ? fill_way : is_walk ? m1_walk_way_reg : hit_way;
+  assign update_state_write = snoop_acts | (is_fill & fill_alloc & ~fill_keep) | walk_acts;
+  assign update_state       = is_fill ? fill_install_state :
+      (is_snoop & snoop_shared) ? `HSB_ST_S : `HSB_ST_I;
   assign update_lock        = lock_taken | fill_locks;
   assign update_pin_set     = lock_failed & hit;
   assign update_pin_clear   = is_fill & fill_alloc & (m1_fill_lock_reg | m1_fill_pinned_reg);
@@ -397,8 +451,8 @@ module hsb_l1_pipe #(
   assign touch_way          = update_way;
 
   // notices
-  assign l1_notice_valid    = ~rst & (snoop_notice | fill_evict | (is_fill & ~fill_alloc));
-  assign l1_notice_line     = fill_evict ? victim_line : m1_line_reg;
+  assign l1_notice_valid = ~rst & (snoop_notice | fill_evict | (is_fill & ~fill_alloc) | walk_acts);
+  assign l1_notice_line = fill_evict ? victim_line : is_walk ? walk_line : m1_line_reg;
 
   // m2 results
   reg [RDATA_TAG_BITS-1:0] snoop_tag;
@@ -425,15 +479,20 @@ module hsb_l1_pipe #(
       m2_out_reg        <= 1'b0;
       m2_late_merge_reg <= 1'b0;
       m2_victim_reg     <= 1'b0;
+      m2_walk_reg       <= 1'b0;
+      m2_walk_victim_reg <= 1'b0;
     end else begin
       m2_snoop_reg      <= is_snoop;
       m2_fill_reg       <= is_fill;
       m2_group_reg      <= is_group | fill_reports;
-      m2_read_reg       <= snoop_reads | fill_reads | lock_reads;
+      m2_read_reg       <= snoop_reads | fill_reads | lock_reads | walk_victim;
       m2_write_reg      <= fill_writes;
-      m2_out_reg        <= snoop_reads | fill_reads | lock_reads | (fill_locks & ~fill_late_merge);
+      m2_out_reg        <= snoop_reads | fill_reads | lock_reads | (fill_locks & ~fill_late_merge)
+          | walk_victim;
       m2_late_merge_reg <= fill_late_merge;
       m2_victim_reg     <= fill_victim;
+      m2_walk_reg       <= is_walk;
+      m2_walk_victim_reg <= walk_victim;
     end
   end
 
@@ -455,14 +514,15 @@ module hsb_l1_pipe #(
     l1_grp_res_pass <= is_group & m1_pass_reg;
     m2_set_reg <= m1_set;
     m2_way_reg <= update_way;
-    m2_victim_line_reg <= victim_line;
+    m2_victim_line_reg <= is_walk ? walk_line : victim_line;
     m2_wb_index_reg <= m1_wb_index_reg;
+    m2_walk_buffer_reg <= m1_walk_buffer_reg;
     m2_merge_tag_reg <= slot_tag;
-    m2_out_ram_reg <= ~fill_locks | m1_fill_dataless_reg | fill_victim;
+    m2_out_ram_reg <= ~fill_locks | fill_copy | fill_victim;
     if (snoop_reads) begin
       m2_out_dest_reg <= `HSB_RDST_SNOOP;
       m2_out_tag_reg  <= snoop_tag;
-    end else if (fill_victim) begin
+    end else if (fill_victim || walk_victim) begin
       m2_out_dest_reg <= `HSB_RDST_VICTIM;
       m2_out_tag_reg  <= victim_tag;
     end else begin
@@ -474,6 +534,23 @@ module hsb_l1_pipe #(
   assign l1_snp_res_valid        = ~rst & m2_snoop_reg;
   assign l1_mshr_fill_done_valid = ~rst & m2_fill_reg;
   assign l1_grp_res_valid        = ~rst & m2_group_reg;
+
+  // walk buffer results, and the release of a held buffer that no step needed
+  assign l1_mshr_walk_res_valid  = ~rst & ((m2_walk_reg & m2_walk_buffer_reg) | walk_release_valid);
+  assign l1_mshr_walk_res_index  = m2_walk_reg ? m2_wb_index_reg : walk_release_index;
+  assign l1_mshr_walk_res_victim = m2_walk_reg & m2_walk_victim_reg;
+  assign l1_mshr_walk_res_line   = m2_victim_line_reg;
+  assign walk_in_flight          = is_walk | m2_walk_reg | m3_walk_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_first_reg <= 1'b0;
+    end else if (walk_take) begin
+      walk_first_reg <= 1'b0;
+    end else if (fill_take && walk_valid) begin
+      walk_first_reg <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -491,7 +568,9 @@ module hsb_l1_pipe #(
       m3_late_merge_reg <= 1'b0;
       m3_victim_reg     <= 1'b0;
       m4_merge_reg      <= 1'b0;
+      m3_walk_reg       <= 1'b0;
     end else begin
+      m3_walk_reg       <= m2_walk_reg;
       m3_write_reg      <= m2_write_reg;
       m3_out_reg        <= m2_out_reg;
       m3_late_merge_reg <= m2_late_merge_reg;

@@ -48,6 +48,7 @@ module hsb_mshr #(
     output wire                           mshr_l1_fill_pinned,
     output wire [    $clog2(L1_WAYS)-1:0] mshr_l1_fill_way,
     output wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
+    output wire                           mshr_l1_fill_wb_valid,
     output wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_fill_wb_index,
     output wire [                  511:0] mshr_l1_fill_data,
     input  wire                           l1_mshr_fill_ready,
@@ -63,6 +64,16 @@ module hsb_mshr #(
     input  wire                          l1_mshr_wb_take_valid,
     input  wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
     input  wire [     SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
+
+    // walk write-back buffers
+    input  wire                          l1_mshr_walk_claim,
+    output wire                          mshr_l1_walk_spare_valid,
+    output wire [$clog2(WB_BUFFERS)-1:0] mshr_l1_walk_spare_index,
+    input  wire                          l1_mshr_walk_take,
+    input  wire                          l1_mshr_walk_res_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
+    input  wire                          l1_mshr_walk_res_victim,
+    input  wire [                  41:0] l1_mshr_walk_res_line,
 
     // read data from the pipeline
     input wire         l1_rdata_valid,
@@ -120,12 +131,10 @@ module hsb_mshr #(
   localparam KIND_BITS = 3;
   localparam CANDIDATES = MSHRS + WB_BUFFERS;
   localparam CANDIDATE_BITS = $clog2(CANDIDATES);
-  localparam ORDINARY = MSHRS - 1;
   localparam OBQ_LINES = 12;
   localparam OBQ_THRESHOLD = 8;
   localparam [MSHR_ID_BITS-1:0] ORDERED = {MSHR_ID_BITS{1'b1}};
   localparam [WB_IDX_BITS-1:0] WB_RESERVED = {WB_IDX_BITS{1'b1}};
-  localparam [MSHRS-1:0] ORDINARY_MASK = {1'b0, {ORDINARY{1'b1}}};
   localparam [TXN_ID_BITS-1:0] TXN_MSHRS = MSHRS[TXN_ID_BITS-1:0];
   localparam TXN_COUNT = MSHRS + WB_BUFFERS;
   localparam [TXN_ID_BITS-1:0] TXN_END = TXN_COUNT[TXN_ID_BITS-1:0];
@@ -149,6 +158,7 @@ module hsb_mshr #(
   reg  [                     MSHRS-1:0] grant_e_reg;
   reg  [                     MSHRS-1:0] dataless_reg;
   reg  [         MSHRS*WB_IDX_BITS-1:0] wb_index_reg;
+  reg  [                     MSHRS-1:0] wb_held_reg;
   reg  [          MSHRS*WB_BUFFERS-1:0] dep_wb_reg;
   reg  [             MSHRS*WAITERS-1:0] waiter_valid_reg;
   reg  [MSHRS*WAITERS*LOAD_ID_BITS-1:0] waiter_id_reg;
@@ -205,13 +215,22 @@ module hsb_mshr #(
   assign line0 = port_line[LINE_BITS-1:0];
   assign line1 = port_line[2*LINE_BITS-1:LINE_BITS];
 
-  // victim reported this cycle, not yet in its buffer
+  // victim of a fill or a walk step reported this cycle, not yet in its buffer
+  wire                   fill_victim_now;
+  wire                   walk_victim_now;
   wire                   victim_now;
   wire [WB_IDX_BITS-1:0] victim_wb;
+  wire [WB_IDX_BITS-1:0] victim_index;
+  wire [  LINE_BITS-1:0] victim_line;
   wire [ WB_BUFFERS-1:0] victim_onehot;
-  assign victim_now = l1_mshr_fill_done_valid && l1_mshr_fill_done_alloc && l1_mshr_fill_done_victim;
+  assign fill_victim_now = l1_mshr_fill_done_valid && l1_mshr_fill_done_alloc
+      && l1_mshr_fill_done_victim;
+  assign walk_victim_now = l1_mshr_walk_res_valid && l1_mshr_walk_res_victim;
+  assign victim_now = fill_victim_now || walk_victim_now;
   assign victim_wb = wb_index_reg[l1_mshr_fill_done_id*WB_IDX_BITS+:WB_IDX_BITS];
-  assign victim_onehot = {{(WB_BUFFERS - 1) {1'b0}}, victim_now} << victim_wb;
+  assign victim_index = walk_victim_now ? l1_mshr_walk_res_index : victim_wb;
+  assign victim_line = walk_victim_now ? l1_mshr_walk_res_line : l1_mshr_fill_done_victim_line;
+  assign victim_onehot = {{(WB_BUFFERS - 1) {1'b0}}, victim_now} << victim_index;
 
   generate
     for (i = 0; i < MSHRS; i = i + 1) begin : g_decode
@@ -266,7 +285,7 @@ module hsb_mshr #(
       .wb_active       (wb_active),
       .wb_reserved_free(wb_free[WB_RESERVED]),
       .victim_valid    (victim_now),
-      .victim_line     (l1_mshr_fill_done_victim_line),
+      .victim_line     (victim_line),
       .victim_onehot   (victim_onehot),
       .pf_valid        (grp_mshr_pf_valid),
       .pf_line         (grp_mshr_pf_line),
@@ -415,14 +434,17 @@ module hsb_mshr #(
       .s_mret_data  (s_mret_data)
   );
 
-  // fill issue, after a write-back buffer is reserved
+  // Fill issue. An ordinary fill takes a free write-back buffer if the walk does not claim the
+  // buffers, and goes without one otherwise, in which case it cannot evict a dirty line.
   wire                    fill_load;
   wire                    fill_pick_valid;
   wire [MSHR_ID_BITS-1:0] fill_pick_index;
   wire [ WB_IDX_BITS-1:0] wb_pick;
   wire                    wb_any;
-  wire [       MSHRS-1:0] fill_ready = entry_fill & ({MSHRS{wb_any}} | ~ORDINARY_MASK);
   wire                    fill_pick_ordered = fill_pick_index == ORDERED;
+  wire                    fill_buffer = wb_any && !l1_mshr_walk_claim;
+  wire                    fill_reserve = fill_load && fill_pick_valid && !fill_pick_ordered
+      && fill_buffer;
   reg                     fill_valid_reg;
   reg  [MSHR_ID_BITS-1:0] fill_id_reg;
 
@@ -434,7 +456,7 @@ module hsb_mshr #(
   ) u_fill_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (fill_ready),
+      .request    (entry_fill),
       .advance    (fill_load),
       .grant_valid(fill_pick_valid),
       .grant_index(fill_pick_index)
@@ -463,6 +485,7 @@ module hsb_mshr #(
   // overwrite them while an ordinary fill waits for the pipeline
   assign mshr_l1_fill_way = fill_ordered ? ord_way_reg : {WAY_BITS{1'b0}};
   assign mshr_l1_fill_slot = fill_ordered ? ord_slot_reg : {SLOT_BITS{1'b0}};
+  assign mshr_l1_fill_wb_valid = wb_held_reg[fill_id_reg];
   assign mshr_l1_fill_wb_index = wb_index_reg[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
   assign mshr_l1_fill_data = data_reg[fill_id_reg*512+:512];
 
@@ -519,7 +542,7 @@ module hsb_mshr #(
       wire ack_take = ack_load && ack_pick_valid && (ack_pick_index == INDEX);
       wire ack_done = ack_valid_reg && snp_mshr_ack_ready && (ack_id_reg == INDEX);
       wire victim_dep = victim_now && (state == ST_REQ)
-          && (line_reg[i*LINE_BITS+:LINE_BITS] == l1_mshr_fill_done_victim_line);
+          && (line_reg[i*LINE_BITS+:LINE_BITS] == victim_line);
       wire [WAITERS-1:0] set_port0;
       wire [WAITERS-1:0] set_port1;
       wire [WAITERS-1:0] waiters_next = (waiter_valid_reg[i*WAITERS+:WAITERS]
@@ -556,8 +579,12 @@ module hsb_mshr #(
           beat_reg[i] <= 1'b0;
           dataless_reg[i] <= 1'b0;
           grant_e_reg[i] <= 1'b0;
+          wb_held_reg[i] <= 1'b0;
         end else begin
           waiter_valid_reg[i*WAITERS+:WAITERS] <= waiters_next;
+          if (fill_take) begin
+            wb_held_reg[i] <= fill_pick_ordered || fill_buffer;
+          end
           dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] & wb_active)
               | (victim_dep ? victim_onehot : {WB_BUFFERS{1'b0}});
           case (state)
@@ -683,13 +710,17 @@ module hsb_mshr #(
   ) u_wb (
       .clk              (clk),
       .rst              (rst),
-      .reserve_valid    (fill_load && fill_pick_valid && !fill_pick_ordered),
+      .reserve_valid    (fill_reserve || l1_mshr_walk_take),
       .reserve_index    (wb_pick),
       .ord_reserve      (ord_alloc),
-      .fill_done_valid  (l1_mshr_fill_done_valid),
+      .fill_done_valid  (l1_mshr_fill_done_valid && wb_held_reg[l1_mshr_fill_done_id]),
       .fill_done_index  (victim_wb),
       .fill_done_victim (l1_mshr_fill_done_alloc && l1_mshr_fill_done_victim),
       .fill_done_line   (l1_mshr_fill_done_victim_line),
+      .walk_done_valid  (l1_mshr_walk_res_valid),
+      .walk_done_index  (l1_mshr_walk_res_index),
+      .walk_done_victim (l1_mshr_walk_res_victim),
+      .walk_done_line   (l1_mshr_walk_res_line),
       .req_take_valid   (req_load && req_pick_valid && req_pick_wb),
       .req_take_index   (req_pick_index[WB_IDX_BITS-1:0]),
       .go_valid         (rsp_go),
@@ -723,6 +754,8 @@ module hsb_mshr #(
 
   assign mshr_wb_valid = wb_active;
   assign mshr_wb_line  = wb_line;
+  assign mshr_l1_walk_spare_valid = wb_any;
+  assign mshr_l1_walk_spare_index = wb_pick;
 
   // outbound data
   wire snoop_data = l1_rdata_valid && (l1_rdata_dest == `HSB_RDST_SNOOP);

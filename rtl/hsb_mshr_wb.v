@@ -14,6 +14,10 @@ module hsb_mshr_wb #(
     input  wire [$clog2(WB_BUFFERS)-1:0] fill_done_index,
     input  wire                          fill_done_victim,
     input  wire [                  41:0] fill_done_line,
+    input  wire                          walk_done_valid,
+    input  wire [$clog2(WB_BUFFERS)-1:0] walk_done_index,
+    input  wire                          walk_done_victim,
+    input  wire [                  41:0] walk_done_line,
     input  wire                          req_take_valid,
     input  wire [$clog2(WB_BUFFERS)-1:0] req_take_index,
     input  wire                          go_valid,
@@ -93,11 +97,13 @@ module hsb_mshr_wb #(
   end
 
   // snoop takes
+  wire [WB_BUFFERS-1:0] data_ready = data_valid_reg & buffer_active;
+
   assign take_late_valid = victim_data_valid
       && (take_wait_reg[victim_data_index] || (take_valid && (take_index == victim_data_index)));
   assign take_late_id = take_wait_reg[victim_data_index] ?
       take_id_reg[victim_data_index*SNOOP_ID_BITS+:SNOOP_ID_BITS] : take_id;
-  assign take_push_valid = take_valid && data_valid_reg[take_index];
+  assign take_push_valid = take_valid && data_ready[take_index];
   assign take_push_id = take_id;
   assign take_push_data = data_reg[take_index*512+:512];
 
@@ -138,7 +144,10 @@ module hsb_mshr_wb #(
       wire [STATE_BITS-1:0] state = state_reg[k*STATE_BITS+:STATE_BITS];
       wire reserve = (reserve_valid && (reserve_index == INDEX))
           || (ord_reserve && (INDEX == RESERVED_INDEX));
-      wire done = fill_done_valid && (fill_done_index == INDEX);
+      wire fill_done = fill_done_valid && (fill_done_index == INDEX);
+      wire walk_done = walk_done_valid && (walk_done_index == INDEX);
+      wire done = fill_done || walk_done;
+      wire done_victim = walk_done ? walk_done_victim : fill_done_victim;
       wire data_in = victim_data_valid && (victim_data_index == INDEX);
       wire take = take_valid && (take_index == INDEX);
       wire sent = sending_reg && send_done && (sending_index_reg == INDEX);
@@ -169,7 +178,7 @@ module hsb_mshr_wb #(
             end
             ST_RESERVED: begin
               if (done) begin
-                state_reg[k*STATE_BITS+:STATE_BITS] <= fill_done_victim ? ST_VICTIM : ST_FREE;
+                state_reg[k*STATE_BITS+:STATE_BITS] <= done_victim ? ST_VICTIM : ST_FREE;
               end
             end
             ST_VICTIM: begin
@@ -197,10 +206,11 @@ module hsb_mshr_wb #(
             end
           endcase
 
-          if (done && fill_done_victim) begin
+          // a snoop can take a walk victim in the cycle that the buffer receives its line
+          if (done && done_victim) begin
             data_valid_reg[k] <= 1'b0;
-            taken_reg[k] <= 1'b0;
-            take_wait_reg[k] <= 1'b0;
+            taken_reg[k] <= take;
+            take_wait_reg[k] <= take;
           end else begin
             if (data_in) begin
               data_valid_reg[k] <= 1'b1;
@@ -217,8 +227,8 @@ module hsb_mshr_wb #(
 
       // line and data
       always @(posedge clk) begin
-        if (done && fill_done_victim) begin
-          line_reg[k*LINE_BITS+:LINE_BITS] <= fill_done_line;
+        if (done && done_victim) begin
+          line_reg[k*LINE_BITS+:LINE_BITS] <= walk_done ? walk_done_line : fill_done_line;
         end
         if (data_in) begin
           data_reg[k*512+:512] <= victim_data;

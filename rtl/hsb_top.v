@@ -282,6 +282,7 @@ module hsb_top #(
   wire                              mshr_l1_fill_pinned;
   wire [              WAY_BITS-1:0] mshr_l1_fill_way;
   wire [             SLOT_BITS-1:0] mshr_l1_fill_slot;
+  wire                              mshr_l1_fill_wb_valid;
   wire [           WB_IDX_BITS-1:0] mshr_l1_fill_wb_index;
   wire [                     511:0] mshr_l1_fill_data;
   wire                              l1_mshr_fill_ready;
@@ -297,6 +298,14 @@ module hsb_top #(
   wire                              l1_mshr_wb_take_valid;
   wire [           WB_IDX_BITS-1:0] l1_mshr_wb_take_index;
   wire [         SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id;
+  wire                              l1_mshr_walk_claim;
+  wire                              mshr_l1_walk_spare_valid;
+  wire [           WB_IDX_BITS-1:0] mshr_l1_walk_spare_index;
+  wire                              l1_mshr_walk_take;
+  wire                              l1_mshr_walk_res_valid;
+  wire [           WB_IDX_BITS-1:0] l1_mshr_walk_res_index;
+  wire                              l1_mshr_walk_res_victim;
+  wire [             LINE_BITS-1:0] l1_mshr_walk_res_line;
 
   // read data leaving the pipeline
   wire                              l1_rdata_valid;
@@ -666,6 +675,7 @@ module hsb_top #(
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
+      .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),
       .mshr_l1_fill_wb_index        (mshr_l1_fill_wb_index),
       .mshr_l1_fill_data            (mshr_l1_fill_data),
       .l1_mshr_fill_ready           (l1_mshr_fill_ready),
@@ -679,6 +689,14 @@ module hsb_top #(
       .l1_mshr_wb_take_valid        (l1_mshr_wb_take_valid),
       .l1_mshr_wb_take_index        (l1_mshr_wb_take_index),
       .l1_mshr_wb_take_id           (l1_mshr_wb_take_id),
+      .l1_mshr_walk_claim           (l1_mshr_walk_claim),
+      .mshr_l1_walk_spare_valid     (mshr_l1_walk_spare_valid),
+      .mshr_l1_walk_spare_index     (mshr_l1_walk_spare_index),
+      .l1_mshr_walk_take            (l1_mshr_walk_take),
+      .l1_mshr_walk_res_valid       (l1_mshr_walk_res_valid),
+      .l1_mshr_walk_res_index       (l1_mshr_walk_res_index),
+      .l1_mshr_walk_res_victim      (l1_mshr_walk_res_victim),
+      .l1_mshr_walk_res_line        (l1_mshr_walk_res_line),
       .grp_l1_valid                 (grp_l1_valid),
       .grp_l1_op                    (grp_l1_op),
       .grp_l1_line                  (grp_l1_line),
@@ -747,6 +765,7 @@ module hsb_top #(
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
+      .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),
       .mshr_l1_fill_wb_index        (mshr_l1_fill_wb_index),
       .mshr_l1_fill_data            (mshr_l1_fill_data),
       .l1_mshr_fill_ready           (l1_mshr_fill_ready),
@@ -760,6 +779,14 @@ module hsb_top #(
       .l1_mshr_wb_take_valid        (l1_mshr_wb_take_valid),
       .l1_mshr_wb_take_index        (l1_mshr_wb_take_index),
       .l1_mshr_wb_take_id           (l1_mshr_wb_take_id),
+      .l1_mshr_walk_claim           (l1_mshr_walk_claim),
+      .mshr_l1_walk_spare_valid     (mshr_l1_walk_spare_valid),
+      .mshr_l1_walk_spare_index     (mshr_l1_walk_spare_index),
+      .l1_mshr_walk_take            (l1_mshr_walk_take),
+      .l1_mshr_walk_res_valid       (l1_mshr_walk_res_valid),
+      .l1_mshr_walk_res_index       (l1_mshr_walk_res_index),
+      .l1_mshr_walk_res_victim      (l1_mshr_walk_res_victim),
+      .l1_mshr_walk_res_line        (l1_mshr_walk_res_line),
       .l1_rdata_valid               (l1_rdata_valid),
       .l1_rdata_dest                (l1_rdata_dest),
       .l1_rdata_tag                 (l1_rdata_tag),

@@ -99,7 +99,26 @@ module hsb_l1_checker #(
     input logic                         maint_write,
     input logic [         SET_BITS-1:0] maint_set,
     input logic [         WAY_BITS-1:0] maint_way,
-    input logic                         merge_late
+    input logic                         merge_late,
+
+    // fill rules
+    input logic fill_writes,
+    input logic fill_keep,
+    input logic fill_victim,
+    input logic fill_buffer,
+    input logic fill_grant_e,
+    input logic fill_lock,
+
+    // way walk
+    input logic                cfg_walk_valid,
+    input logic [WAY_BITS-1:0] cfg_walk_way,
+    input logic                l1_walk_done,
+    input logic                walk_take,
+    input logic [SET_BITS-1:0] walk_set,
+    input logic                walk_in_flight,
+    input logic                m1_walk,
+    input logic [         1:0] m1_walk_state,
+    input logic                m1_walk_buffer
 );
 
   localparam ENTRIES = L1_SETS * L1_WAYS;
@@ -181,7 +200,7 @@ module hsb_l1_checker #(
   end
 
   wire issue = (snp_l1_valid & l1_snp_ready) | (mshr_l1_fill_valid & l1_mshr_fill_ready) |
-      (grp_l1_valid & l1_grp_ready);
+      (grp_l1_valid & l1_grp_ready) | walk_take;
   wire [WAY_BITS+SET_BITS-1:0] fill_entry = {tag_write_set, fill_way};
   wire [WAY_BITS+SET_BITS-1:0] maint_entry = {maint_set, maint_way};
 
@@ -207,8 +226,17 @@ module hsb_l1_checker #(
 
   a_fill_keeps_written :
   assert property (@(posedge clk) disable iff (rst)
-      m1_fill && m1_hit |-> !m1_hit_dirty && !m1_hit_locked)
-  else $error("a fill landed on a dirty or locked line");
+      fill_writes && m1_hit |-> !m1_hit_dirty && !m1_hit_locked)
+  else $error("a fill wrote over a dirty or locked line");
+
+  a_fill_keep_owned :
+  assert property (@(posedge clk) disable iff (rst)
+      m1_fill && fill_keep |-> fill_grant_e || fill_lock)
+  else $error("a shared grant found the line dirty or locked");
+
+  a_fill_victim_buffer :
+  assert property (@(posedge clk) disable iff (rst) fill_victim |-> fill_buffer)
+  else $error("a fill without a write-back buffer evicted a dirty line");
 
   a_locked_not_evicted :
   assert property (@(posedge clk) disable iff (rst) fill_new_tag |-> !lock_vec[fill_entry])
@@ -262,6 +290,64 @@ module hsb_l1_checker #(
   a_dataless_hits :
   assert property (@(posedge clk) disable iff (rst) m1_fill && fill_dataless |-> m1_hit)
   else $error("dataless fill without the line");
+
+  // way walk
+  logic [L1_SETS-1:0] walked_reg;
+  logic               walk_clear;
+  logic               walk_lock_seen;
+
+  always_comb begin
+    walk_clear     = 1'b1;
+    walk_lock_seen = 1'b0;
+    for (int set = 0; set < L1_SETS; set++) begin
+      if (state_vec[2*(set*L1_WAYS+int'(cfg_walk_way))+:2] != `HSB_ST_I) walk_clear = 1'b0;
+      if (lock_vec[set*L1_WAYS+int'(cfg_walk_way)] || pin_vec[set*L1_WAYS+int'(cfg_walk_way)])
+        walk_lock_seen = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !cfg_walk_valid) begin
+      walked_reg <= '0;
+    end else if (walk_take) begin
+      walked_reg[walk_set] <= 1'b1;
+    end
+  end
+
+  a_walk_way_disabled :
+  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_way_enable[cfg_walk_way])
+  else $error("the walked way is still enabled");
+
+  a_walk_not_locked :
+  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !walk_lock_seen)
+  else $error("a line of the walked way is locked or pinned");
+
+  a_walk_no_fill :
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_walk_valid && fill_new_tag |-> fill_way != cfg_walk_way)
+  else $error("a fill installed into the walked way");
+
+  a_walk_set_once :
+  assert property (@(posedge clk) disable iff (rst) walk_take |-> !walked_reg[walk_set])
+  else $error("a set was walked twice");
+
+  a_walk_buffer_first :
+  assert property (@(posedge clk) disable iff (rst)
+      m1_walk && m1_walk_state == `HSB_ST_M |-> m1_walk_buffer)
+  else $error("a walk step met a dirty line without a write-back buffer");
+
+  a_walk_only_while_valid :
+  assert property (@(posedge clk) disable iff (rst) walk_take |-> cfg_walk_valid)
+  else $error("a walk step outside a walk");
+
+  a_walk_done_clear :
+  assert property (@(posedge clk) disable iff (rst)
+      l1_walk_done |-> cfg_walk_valid && walk_clear && !walk_in_flight)
+  else $error("walk done with a valid line left in the way");
+
+  a_walk_done_pulse :
+  assert property (@(posedge clk) disable iff (rst) l1_walk_done |=> !l1_walk_done)
+  else $error("walk done held for more than a cycle");
 
   // pipeline
   a_fill_two_slots :
@@ -409,5 +495,20 @@ bind hsb_l1 hsb_l1_checker #(
     .maint_write            (maint_write),
     .maint_set              (maint_set),
     .maint_way              (maint_way),
-    .merge_late             (u_pipe.m4_merge_reg)
+    .merge_late             (u_pipe.m4_merge_reg),
+    .fill_writes            (u_pipe.fill_writes),
+    .fill_keep              (u_pipe.fill_keep),
+    .fill_victim            (u_pipe.fill_victim),
+    .fill_buffer            (u_pipe.m1_fill_buffer_reg),
+    .fill_grant_e           (u_pipe.m1_fill_state_reg),
+    .fill_lock              (u_pipe.m1_fill_lock_reg),
+    .cfg_walk_valid         (cfg_walk_valid),
+    .cfg_walk_way           (cfg_walk_way),
+    .l1_walk_done           (l1_walk_done),
+    .walk_take              (u_pipe.walk_take),
+    .walk_set               (u_walk.step_set),
+    .walk_in_flight         (u_pipe.walk_in_flight),
+    .m1_walk                (u_pipe.is_walk),
+    .m1_walk_state          (u_pipe.walk_state),
+    .m1_walk_buffer         (u_pipe.m1_walk_buffer_reg)
 );

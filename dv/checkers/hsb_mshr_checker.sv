@@ -62,7 +62,15 @@ module hsb_mshr_checker #(
     input logic [    $clog2(OBQ_LINES+1)-1:0] obq_count,
     input logic                               obq_push_a,
     input logic                               obq_push_b,
-    input logic                               obq_pop
+    input logic                               obq_pop,
+    input logic                               fill_valid_reg,
+    input logic                               fill_reserve,
+    input logic                               l1_mshr_walk_claim,
+    input logic                               l1_mshr_walk_take,
+    input logic [     $clog2(WB_BUFFERS)-1:0] walk_spare_index,
+    input logic                               l1_mshr_walk_res_valid,
+    input logic [     $clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
+    input logic                               wb_reserved_state
 );
 
   localparam ORDERED = MSHRS - 1;
@@ -282,6 +290,30 @@ module hsb_mshr_checker #(
   assert property (all_free && !ret_pick_valid && !ret_stage_valid && !s_mret_valid
       && (fwd_mshr_valid == '0) |-> (waiting == '0));
 
+  // fills never wait for a write-back buffer
+  logic [MSHRS-1:0] entry_fill;
+  for (genvar i = 0; i < MSHRS; i++) begin : g_fill_ready
+    assign entry_fill[i] = entry_state[i*4+:4] == 4'd4;
+  end
+
+  a_fill_no_wait :
+  assert property (entry_fill != '0 && !fill_valid_reg |=> fill_valid_reg)
+  else $error("a fill waited outside the pipeline");
+
+  // the walk takes ordinary buffers first
+  a_walk_take_free :
+  assert property (l1_mshr_walk_take |-> l1_mshr_walk_claim && wb_free[walk_spare_index]
+      && (32'(walk_spare_index) != WB_RESERVED))
+  else $error("walk took a buffer that is not a free ordinary one");
+
+  a_walk_claim_first :
+  assert property (l1_mshr_walk_claim |-> !fill_reserve)
+  else $error("a fill took a write-back buffer during a walk");
+
+  a_walk_result_reserved :
+  assert property (l1_mshr_walk_res_valid |-> wb_reserved_state)
+  else $error("walk result for a buffer it did not hold");
+
   // outbound queue bound
   a_obq_bound :
   assert property ((32'(obq_count) + 32'(obq_push_a) + 32'(obq_push_b) - 32'(obq_pop))
@@ -351,5 +383,13 @@ bind hsb_mshr hsb_mshr_checker #(
     .obq_count            (u_obq.count_reg),
     .obq_push_a           (u_obq.push_a_valid),
     .obq_push_b           (u_obq.push_b_valid),
-    .obq_pop              (u_obq.pop)
+    .obq_pop              (u_obq.pop),
+    .fill_valid_reg       (fill_valid_reg),
+    .fill_reserve         (fill_reserve),
+    .l1_mshr_walk_claim   (l1_mshr_walk_claim),
+    .l1_mshr_walk_take    (l1_mshr_walk_take),
+    .walk_spare_index     (mshr_l1_walk_spare_index),
+    .l1_mshr_walk_res_valid(l1_mshr_walk_res_valid),
+    .l1_mshr_walk_res_index(l1_mshr_walk_res_index),
+    .wb_reserved_state    (u_wb.state_reg[l1_mshr_walk_res_index*3+:3] == 3'd1)
 );
