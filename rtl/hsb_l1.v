@@ -10,12 +10,12 @@ module hsb_l1 #(
     parameter SNOOP_ID_BITS = 8,
     parameter BULK_PORTS    = 4
 ) (
-    input wire               clk,
-    input wire               rst,
-    input wire [L1_WAYS-1:0] cfg_way_enable,
-    input wire cfg_walk_valid,
-    input wire [$clog2(L1_WAYS)-1:0] cfg_walk_way,
-    output wire l1_walk_done,
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire [        L1_WAYS-1:0] cfg_way_enable,
+    input  wire                       cfg_walk_valid,
+    input  wire [$clog2(L1_WAYS)-1:0] cfg_walk_way,
+    output wire                       l1_walk_done,
 
     // load lookups
     input  wire [                LOAD_PORTS-1:0] fwd_l1_tag_valid,
@@ -126,41 +126,41 @@ module hsb_l1 #(
   localparam WB_IDX_BITS = $clog2(WB_BUFFERS);
 
   // maintenance tag copy
-  wire                 tag_read_valid;
-  wire [ SET_BITS-1:0] tag_read_set;
-  wire [ ROW_BITS-1:0] tag_read_row;
-  wire                 tag_write_valid;
-  wire [ SET_BITS-1:0] tag_write_set;
-  wire [ ROW_BITS-1:0] tag_write_row;
+  wire                   tag_read_valid;
+  wire [   SET_BITS-1:0] tag_read_set;
+  wire [   ROW_BITS-1:0] tag_read_row;
+  wire                   tag_write_valid;
+  wire [   SET_BITS-1:0] tag_write_set;
+  wire [   ROW_BITS-1:0] tag_write_row;
 
   // state, lock and pin flops
-  wire [2*ENTRIES-1:0] state_vec;
-  wire [  ENTRIES-1:0] lock_vec;
-  wire [  ENTRIES-1:0] pin_vec;
-  wire                 update_valid;
-  wire [ SET_BITS-1:0] update_set;
-  wire [ WAY_BITS-1:0] update_way;
-  wire                 update_state_write;
-  wire [          1:0] update_state;
-  wire                 update_lock;
-  wire                 update_pin_set;
-  wire                 update_pin_clear;
+  wire [  2*ENTRIES-1:0] state_vec;
+  wire [    ENTRIES-1:0] lock_vec;
+  wire [    ENTRIES-1:0] pin_vec;
+  wire                   update_valid;
+  wire [   SET_BITS-1:0] update_set;
+  wire [   WAY_BITS-1:0] update_way;
+  wire                   update_state_write;
+  wire [            1:0] update_state;
+  wire                   update_lock;
+  wire                   update_pin_set;
+  wire                   update_pin_clear;
 
   // replacement
-  wire [  L1_WAYS-1:0] repl_candidate;
-  wire [  L1_WAYS-1:0] repl_invalid;
-  wire [ WAY_BITS-1:0] repl_way;
-  wire                 repl_found;
-  wire                 touch_valid;
-  wire [ WAY_BITS-1:0] touch_way;
+  wire [    L1_WAYS-1:0] repl_candidate;
+  wire [    L1_WAYS-1:0] repl_invalid;
+  wire [   WAY_BITS-1:0] repl_way;
+  wire                   repl_found;
+  wire                   touch_valid;
+  wire [   WAY_BITS-1:0] touch_way;
 
   // maintenance data access
-  wire                 maint_valid;
-  wire                 maint_write;
-  wire [ SET_BITS-1:0] maint_set;
-  wire [ WAY_BITS-1:0] maint_way;
-  wire [        511:0] maint_wdata;
-  wire [        511:0] maint_rdata;
+  wire                   maint_valid;
+  wire                   maint_write;
+  wire [   SET_BITS-1:0] maint_set;
+  wire [   WAY_BITS-1:0] maint_way;
+  wire [          511:0] maint_wdata;
+  wire [          511:0] maint_rdata;
 
   // way walk
   wire                   walk_valid;

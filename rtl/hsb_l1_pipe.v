@@ -242,8 +242,7 @@ module hsb_l1_pipe #(
   assign m0_line            = snp_l1_valid ? snp_l1_line :
                               fill_take ? mshr_l1_fill_line :
                               walk_take ? {{(LINE_BITS - SET_BITS) {1'b0}}, walk_set} : grp_l1_line;
-  assign m0_slot            = snp_l1_valid ? snp_l1_slot :
-                              fill_take ? mshr_l1_fill_slot : grp_l1_slot;
+  assign m0_slot = snp_l1_valid ? snp_l1_slot : fill_take ? mshr_l1_fill_slot : grp_l1_slot;
 
   assign tag_read_valid = m0_valid;
   assign tag_read_set = m0_line[SET_BITS-1:0];
@@ -438,17 +437,17 @@ module hsb_l1_pipe #(
   wire [LINE_BITS-1:0] walk_line = {tag_read_row[m1_walk_way_reg*TAG_BITS+:TAG_BITS], m1_set};
 
   // state, lock, pin and replacement updates
-  assign update_valid       = m1_valid_reg;
-  assign update_set         = m1_set;
-  assign update_way         = is_fill ? fill_way : is_walk ? m1_walk_way_reg : hit_way;
+  assign update_valid = m1_valid_reg;
+  assign update_set = m1_set;
+  assign update_way = is_fill ? fill_way : is_walk ? m1_walk_way_reg : hit_way;
   assign update_state_write = snoop_acts | (is_fill & fill_alloc & ~fill_keep) | walk_acts;
   assign update_state       = is_fill ? fill_install_state :
       (is_snoop & snoop_shared) ? `HSB_ST_S : `HSB_ST_I;
-  assign update_lock        = lock_taken | fill_locks;
-  assign update_pin_set     = lock_failed & hit;
-  assign update_pin_clear   = is_fill & fill_alloc & (m1_fill_lock_reg | m1_fill_pinned_reg);
-  assign touch_valid        = (is_fill & fill_alloc) | (is_group & ~squashed & hit);
-  assign touch_way          = update_way;
+  assign update_lock = lock_taken | fill_locks;
+  assign update_pin_set = lock_failed & hit;
+  assign update_pin_clear = is_fill & fill_alloc & (m1_fill_lock_reg | m1_fill_pinned_reg);
+  assign touch_valid = (is_fill & fill_alloc) | (is_group & ~squashed & hit);
+  assign touch_way = update_way;
 
   // notices
   assign l1_notice_valid = ~rst & (snoop_notice | fill_evict | (is_fill & ~fill_alloc) | walk_acts);
@@ -471,27 +470,27 @@ module hsb_l1_pipe #(
 
   always @(posedge clk) begin
     if (rst) begin
-      m2_snoop_reg      <= 1'b0;
-      m2_fill_reg       <= 1'b0;
-      m2_group_reg      <= 1'b0;
-      m2_read_reg       <= 1'b0;
-      m2_write_reg      <= 1'b0;
-      m2_out_reg        <= 1'b0;
-      m2_late_merge_reg <= 1'b0;
-      m2_victim_reg     <= 1'b0;
-      m2_walk_reg       <= 1'b0;
+      m2_snoop_reg       <= 1'b0;
+      m2_fill_reg        <= 1'b0;
+      m2_group_reg       <= 1'b0;
+      m2_read_reg        <= 1'b0;
+      m2_write_reg       <= 1'b0;
+      m2_out_reg         <= 1'b0;
+      m2_late_merge_reg  <= 1'b0;
+      m2_victim_reg      <= 1'b0;
+      m2_walk_reg        <= 1'b0;
       m2_walk_victim_reg <= 1'b0;
     end else begin
-      m2_snoop_reg      <= is_snoop;
-      m2_fill_reg       <= is_fill;
-      m2_group_reg      <= is_group | fill_reports;
-      m2_read_reg       <= snoop_reads | fill_reads | lock_reads | walk_victim;
-      m2_write_reg      <= fill_writes;
+      m2_snoop_reg <= is_snoop;
+      m2_fill_reg <= is_fill;
+      m2_group_reg <= is_group | fill_reports;
+      m2_read_reg <= snoop_reads | fill_reads | lock_reads | walk_victim;
+      m2_write_reg <= fill_writes;
       m2_out_reg        <= snoop_reads | fill_reads | lock_reads | (fill_locks & ~fill_late_merge)
           | walk_victim;
       m2_late_merge_reg <= fill_late_merge;
-      m2_victim_reg     <= fill_victim;
-      m2_walk_reg       <= is_walk;
+      m2_victim_reg <= fill_victim;
+      m2_walk_reg <= is_walk;
       m2_walk_victim_reg <= walk_victim;
     end
   end

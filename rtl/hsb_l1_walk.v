@@ -34,18 +34,18 @@ module hsb_l1_walk #(
     input  wire                   step_in_flight
 );
 
-  reg                   active_reg;
-  reg                   settled_reg;
-  reg                   finished_reg;
-  reg [    L1_SETS-1:0] pending_reg;
-  reg                   hold_valid_reg;
-  reg [WB_IDX_BITS-1:0] hold_index_reg;
+  reg                       active_reg;
+  reg                       settled_reg;
+  reg                       finished_reg;
+  reg     [    L1_SETS-1:0] pending_reg;
+  reg                       hold_valid_reg;
+  reg     [WB_IDX_BITS-1:0] hold_index_reg;
 
   // walked way of every set
-  reg [    L1_SETS-1:0] way_valid;
-  reg [    L1_SETS-1:0] way_dirty;
-  reg     [2*L1_WAYS-1:0] set_state;
-  integer                 set;
+  reg     [    L1_SETS-1:0] way_valid;
+  reg     [    L1_SETS-1:0] way_dirty;
+  reg     [  2*L1_WAYS-1:0] set_state;
+  integer                   set;
 
   always @* begin
     for (set = 0; set < L1_SETS; set = set + 1) begin

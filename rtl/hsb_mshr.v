@@ -436,17 +436,16 @@ module hsb_mshr #(
 
   // Fill issue. An ordinary fill takes a free write-back buffer if the walk does not claim the
   // buffers, and goes without one otherwise, in which case it cannot evict a dirty line.
-  wire                    fill_load;
-  wire                    fill_pick_valid;
+  wire fill_load;
+  wire fill_pick_valid;
   wire [MSHR_ID_BITS-1:0] fill_pick_index;
-  wire [ WB_IDX_BITS-1:0] wb_pick;
-  wire                    wb_any;
-  wire                    fill_pick_ordered = fill_pick_index == ORDERED;
-  wire                    fill_buffer = wb_any && !l1_mshr_walk_claim;
-  wire                    fill_reserve = fill_load && fill_pick_valid && !fill_pick_ordered
-      && fill_buffer;
-  reg                     fill_valid_reg;
-  reg  [MSHR_ID_BITS-1:0] fill_id_reg;
+  wire [WB_IDX_BITS-1:0] wb_pick;
+  wire wb_any;
+  wire fill_pick_ordered = fill_pick_index == ORDERED;
+  wire fill_buffer = wb_any && !l1_mshr_walk_claim;
+  wire fill_reserve = fill_load && fill_pick_valid && !fill_pick_ordered && fill_buffer;
+  reg fill_valid_reg;
+  reg [MSHR_ID_BITS-1:0] fill_id_reg;
 
   assign fill_load = !fill_valid_reg || l1_mshr_fill_ready;
 
@@ -753,7 +752,7 @@ module hsb_mshr #(
   );
 
   assign mshr_wb_valid = wb_active;
-  assign mshr_wb_line  = wb_line;
+  assign mshr_wb_line = wb_line;
   assign mshr_l1_walk_spare_valid = wb_any;
   assign mshr_l1_walk_spare_index = wb_pick;
 
