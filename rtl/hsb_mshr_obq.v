@@ -52,6 +52,8 @@ module hsb_mshr_obq #(
   // write-back transfer in progress
   reg                            wb_half_reg;
   reg                            wb_cancel_reg;
+  reg                            wb_turn_reg;
+  wire                           wb_first;
 
   // output stage
   reg                            out_valid_reg;
@@ -81,11 +83,14 @@ module hsb_mshr_obq #(
   assign load = !out_valid_reg || m_wdat_ready;
 
   // A started write-back finishes first so that beats never interleave. Snoop data then goes
-  // ahead of a new write-back.
+  // ahead of a new write-back, except that a waiting write-back gets the turn after each snoop
+  // line, so that a walk keeps draining under a snoop storm.
+  assign wb_first = wb_turn_reg && wb_valid && !half_reg;
+
   always @* begin
     pop     = 1'b0;
     wb_done = 1'b0;
-    if (load && !wb_half_reg && (count_reg != {COUNT_BITS{1'b0}})) begin
+    if (load && !wb_half_reg && (count_reg != {COUNT_BITS{1'b0}}) && !wb_first) begin
       pop = half_reg;
     end
     if (load && wb_half_reg) begin
@@ -103,6 +108,7 @@ module hsb_mshr_obq #(
       wb_half_reg    <= 1'b0;
       wb_cancel_reg  <= 1'b0;
       half_reg       <= 1'b0;
+      wb_turn_reg    <= 1'b0;
     end else if (load) begin
       if (wb_half_reg) begin
         out_valid_reg  <= 1'b1;
@@ -111,13 +117,14 @@ module hsb_mshr_obq #(
         out_cancel_reg <= wb_cancel_reg;
         out_last_reg   <= 1'b1;
         wb_half_reg    <= 1'b0;
-      end else if (count_reg != {COUNT_BITS{1'b0}}) begin
+      end else if ((count_reg != {COUNT_BITS{1'b0}}) && !wb_first) begin
         out_valid_reg  <= 1'b1;
         out_kind_reg   <= `HSB_WDAT_SNOOP;
         out_id_reg     <= head_id;
         out_cancel_reg <= 1'b0;
         out_last_reg   <= half_reg;
         half_reg       <= !half_reg;
+        wb_turn_reg    <= half_reg;
       end else if (wb_valid) begin
         out_valid_reg  <= 1'b1;
         out_kind_reg   <= `HSB_WDAT_WRITE_BACK;
@@ -126,6 +133,7 @@ module hsb_mshr_obq #(
         out_last_reg   <= 1'b0;
         wb_half_reg    <= 1'b1;
         wb_cancel_reg  <= wb_cancel;
+        wb_turn_reg    <= 1'b0;
       end else begin
         out_valid_reg <= 1'b0;
       end
@@ -137,7 +145,7 @@ module hsb_mshr_obq #(
     if (load) begin
       if (wb_half_reg) begin
         out_data_reg <= wb_data[511:256];
-      end else if (count_reg != {COUNT_BITS{1'b0}}) begin
+      end else if ((count_reg != {COUNT_BITS{1'b0}}) && !wb_first) begin
         out_data_reg <= half_reg ? head_data[511:256] : head_data[255:0];
       end else begin
         out_data_reg <= wb_data[255:0];
