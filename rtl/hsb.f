@@ -18,6 +18,7 @@ rtl/hsb_mshr_alloc.v
 rtl/hsb_mshr_ret.v
 rtl/hsb_mshr_wb.v
 rtl/hsb_mshr_obq.v
+rtl/hsb_mshr_entries.v
 rtl/hsb_mshr.v
 rtl/hsb_snp.v
 rtl/hsb_top.v

@@ -127,7 +127,6 @@ module hsb_mshr #(
   localparam WB_IDX_BITS = $clog2(WB_BUFFERS);
   localparam WAITERS = 4;
   localparam WAITER_BITS = 2;
-  localparam STATE_BITS = 4;
   localparam KIND_BITS = 3;
   localparam CANDIDATES = MSHRS + WB_BUFFERS;
   localparam CANDIDATE_BITS = $clog2(CANDIDATES);
@@ -139,32 +138,19 @@ module hsb_mshr #(
   localparam TXN_COUNT = MSHRS + WB_BUFFERS;
   localparam [TXN_ID_BITS-1:0] TXN_END = TXN_COUNT[TXN_ID_BITS-1:0];
 
-  // mshr states
-  localparam [STATE_BITS-1:0] ST_FREE = 4'd0;
-  localparam [STATE_BITS-1:0] ST_REQ = 4'd1;
-  localparam [STATE_BITS-1:0] ST_GRANT = 4'd2;
-  localparam [STATE_BITS-1:0] ST_RETURN = 4'd3;
-  localparam [STATE_BITS-1:0] ST_FILL = 4'd4;
-  localparam [STATE_BITS-1:0] ST_FILLING = 4'd5;
-  localparam [STATE_BITS-1:0] ST_ACK = 4'd6;
-  localparam [STATE_BITS-1:0] ST_ACK_OUT = 4'd7;
-  localparam [STATE_BITS-1:0] ST_DROP = 4'd8;
-
   // mshr entries
-  reg  [          MSHRS*STATE_BITS-1:0] state_reg;
-  reg  [           MSHRS*KIND_BITS-1:0] kind_reg;
-  reg  [           MSHRS*LINE_BITS-1:0] line_reg;
-  reg  [                     MSHRS-1:0] beat_reg;
-  reg  [                     MSHRS-1:0] grant_e_reg;
-  reg  [                     MSHRS-1:0] dataless_reg;
-  reg  [         MSHRS*WB_IDX_BITS-1:0] wb_index_reg;
-  reg  [                     MSHRS-1:0] wb_held_reg;
-  reg  [          MSHRS*WB_BUFFERS-1:0] dep_wb_reg;
-  reg  [             MSHRS*WAITERS-1:0] waiter_valid_reg;
-  reg  [MSHRS*WAITERS*LOAD_ID_BITS-1:0] waiter_id_reg;
-  reg  [           MSHRS*WAITERS*6-1:0] waiter_offset_reg;
-  reg  [           MSHRS*WAITERS*2-1:0] waiter_size_reg;
-  reg  [                 MSHRS*512-1:0] data_reg;
+  wire [                   MSHRS*3-1:0] entry_kind;
+  wire [           MSHRS*LINE_BITS-1:0] entry_line;
+  wire [                     MSHRS-1:0] entry_beat;
+  wire [                     MSHRS-1:0] entry_grant_e;
+  wire [                     MSHRS-1:0] entry_dataless;
+  wire [         MSHRS*WB_IDX_BITS-1:0] entry_wb_index;
+  wire [                     MSHRS-1:0] entry_wb_held;
+  wire [             MSHRS*WAITERS-1:0] entry_waiters;
+  wire [MSHRS*WAITERS*LOAD_ID_BITS-1:0] entry_waiter_id;
+  wire [           MSHRS*WAITERS*6-1:0] entry_waiter_offset;
+  wire [           MSHRS*WAITERS*2-1:0] entry_waiter_size;
+  wire [                 MSHRS*512-1:0] entry_data;
   reg  [                  WAY_BITS-1:0] ord_way_reg;
   reg  [                 SLOT_BITS-1:0] ord_slot_reg;
 
@@ -175,6 +161,7 @@ module hsb_mshr #(
   wire [                     MSHRS-1:0] entry_return;
   wire [                     MSHRS-1:0] entry_data_ok;
   wire [                     MSHRS-1:0] entry_fill;
+  wire [                     MSHRS-1:0] entry_grant;
   wire [                     MSHRS-1:0] entry_ack;
   wire [                     MSHRS-1:0] entry_send;
 
@@ -194,8 +181,6 @@ module hsb_mshr #(
   wire [                 LINE_BITS-1:0] line0;
   wire [                 LINE_BITS-1:0] line1;
 
-  genvar i;
-  genvar w;
   generate
     if (LOAD_PORTS > 1) begin : g_two_ports
       assign port_valid  = fwd_mshr_valid[1:0] & {2{!rst}};
@@ -227,27 +212,11 @@ module hsb_mshr #(
       && l1_mshr_fill_done_victim;
   assign walk_victim_now = l1_mshr_walk_res_valid && l1_mshr_walk_res_victim;
   assign victim_now = fill_victim_now || walk_victim_now;
-  assign victim_wb = wb_index_reg[l1_mshr_fill_done_id*WB_IDX_BITS+:WB_IDX_BITS];
+  assign victim_wb = entry_wb_index[l1_mshr_fill_done_id*WB_IDX_BITS+:WB_IDX_BITS];
   assign victim_index = walk_victim_now ? l1_mshr_walk_res_index : victim_wb;
   assign victim_line = walk_victim_now ? l1_mshr_walk_res_line : l1_mshr_fill_done_victim_line;
   assign victim_onehot = {{(WB_BUFFERS - 1) {1'b0}}, victim_now} << victim_index;
 
-  generate
-    for (i = 0; i < MSHRS; i = i + 1) begin : g_decode
-      wire [STATE_BITS-1:0] state = state_reg[i*STATE_BITS+:STATE_BITS];
-      wire [WAITERS-1:0] waiters = waiter_valid_reg[i*WAITERS+:WAITERS];
-      assign entry_free[i] = state == ST_FREE;
-      assign entry_active[i] = (state != ST_FREE) && (state != ST_DROP);
-      assign entry_joinable[i] = (state == ST_REQ) || (state == ST_GRANT)
-          || ((state == ST_RETURN) && !dataless_reg[i]);
-      assign entry_return[i] = ((state == ST_RETURN) || (state == ST_DROP)) && (waiters != 4'b0000);
-      assign entry_data_ok[i] = (state == ST_RETURN) && !dataless_reg[i];
-      assign entry_fill[i] = state == ST_FILL;
-      assign entry_ack[i] = state == ST_ACK;
-      assign entry_send[i] = (state == ST_REQ)
-          && (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] == {WB_BUFFERS{1'b0}});
-    end
-  endgenerate
 
   // load miss allocation and joins
   wire [  WB_BUFFERS-1:0] port0_wb_dep;
@@ -276,11 +245,11 @@ module hsb_mshr #(
       .port_valid      (port_valid),
       .line0           (line0),
       .line1           (line1),
-      .entry_line      (line_reg),
+      .entry_line      (entry_line),
       .entry_active    (entry_active),
       .entry_free      (entry_free),
       .entry_joinable  (entry_joinable),
-      .entry_waiters   (waiter_valid_reg),
+      .entry_waiters   (entry_waiters),
       .wb_line         (wb_line),
       .wb_active       (wb_active),
       .wb_reserved_free(wb_free[WB_RESERVED]),
@@ -334,7 +303,7 @@ module hsb_mshr #(
   wire                            req_load;
   wire                            req_pick_valid;
   wire [      CANDIDATE_BITS-1:0] req_pick_index;
-  wire [CANDIDATES*LINE_BITS-1:0] req_lines = {wb_line, line_reg};
+  wire [CANDIDATES*LINE_BITS-1:0] req_lines = {wb_line, entry_line};
   wire                            req_pick_wb = req_pick_index >= MSHRS[CANDIDATE_BITS-1:0];
   reg                             req_valid_reg;
   reg  [           KIND_BITS-1:0] req_opcode_reg;
@@ -364,7 +333,7 @@ module hsb_mshr #(
     end else if (req_load) begin
       req_valid_reg <= req_pick_valid;
       req_opcode_reg <= req_pick_wb ? `HSB_REQ_WRITE_BACK :
-          kind_reg[req_pick_index[MSHR_ID_BITS-1:0]*KIND_BITS+:KIND_BITS];
+          entry_kind[req_pick_index[MSHR_ID_BITS-1:0]*KIND_BITS+:KIND_BITS];
       req_id_reg <= {{(TXN_ID_BITS - CANDIDATE_BITS) {1'b0}}, req_pick_index};
       req_line_reg <= req_lines[req_pick_index*LINE_BITS+:LINE_BITS];
     end
@@ -382,9 +351,8 @@ module hsb_mshr #(
   wire rsp_is_wb = !rsp_is_mshr && (m_rsp_id < TXN_END);
   wire [MSHR_ID_BITS-1:0] rsp_mshr = m_rsp_id[MSHR_ID_BITS-1:0];
   wire [WB_IDX_BITS-1:0] rsp_wb = m_rsp_id[WB_IDX_BITS-1:0];
-  wire [STATE_BITS-1:0] rsp_state = state_reg[rsp_mshr*STATE_BITS+:STATE_BITS];
-  wire [KIND_BITS-1:0] rsp_kind = kind_reg[rsp_mshr*KIND_BITS+:KIND_BITS];
-  wire rsp_open = rsp_is_mshr && (rsp_state == ST_GRANT) && !beat_reg[rsp_mshr]
+  wire [KIND_BITS-1:0] rsp_kind = entry_kind[rsp_mshr*KIND_BITS+:KIND_BITS];
+  wire rsp_open = rsp_is_mshr && entry_grant[rsp_mshr] && !entry_beat[rsp_mshr]
       && !(rdat_fire && (m_rdat_id == m_rsp_id));
   wire rsp_grant = rsp_fire && rsp_open && (m_rsp_opcode == `HSB_RSP_GRANT_UPGRADE)
       && (rsp_kind == `HSB_REQ_UPGRADE);
@@ -395,8 +363,8 @@ module hsb_mshr #(
   wire rdat_is_mshr = m_rdat_id < TXN_MSHRS;
   wire [MSHR_ID_BITS-1:0] rdat_mshr = m_rdat_id[MSHR_ID_BITS-1:0];
   wire rdat_hit = rdat_fire && rdat_is_mshr
-      && (state_reg[rdat_mshr*STATE_BITS+:STATE_BITS] == ST_GRANT)
-      && (m_rdat_last == beat_reg[rdat_mshr]);
+      && entry_grant[rdat_mshr]
+      && (m_rdat_last == entry_beat[rdat_mshr]);
 
   reg err_reg;
   always @(posedge clk) begin
@@ -422,11 +390,11 @@ module hsb_mshr #(
       .rst          (rst),
       .entry_return (entry_return),
       .entry_data_ok(entry_data_ok),
-      .waiter_valid (waiter_valid_reg),
-      .waiter_id    (waiter_id_reg),
-      .waiter_offset(waiter_offset_reg),
-      .waiter_size  (waiter_size_reg),
-      .line_data    (data_reg),
+      .waiter_valid (entry_waiters),
+      .waiter_id    (entry_waiter_id),
+      .waiter_offset(entry_waiter_offset),
+      .waiter_size  (entry_waiter_size),
+      .line_data    (entry_data),
       .pick_mask    (ret_pick_mask),
       .s_mret_valid (s_mret_valid),
       .s_mret_id    (s_mret_id),
@@ -474,19 +442,19 @@ module hsb_mshr #(
   wire fill_ordered = fill_id_reg == ORDERED;
   assign mshr_l1_fill_valid = fill_valid_reg;
   assign mshr_l1_fill_id = fill_id_reg;
-  assign mshr_l1_fill_line = line_reg[fill_id_reg*LINE_BITS+:LINE_BITS];
-  assign mshr_l1_fill_state = grant_e_reg[fill_id_reg] || fill_ordered;
+  assign mshr_l1_fill_line = entry_line[fill_id_reg*LINE_BITS+:LINE_BITS];
+  assign mshr_l1_fill_state = entry_grant_e[fill_id_reg] || fill_ordered;
   assign mshr_l1_fill_lock = fill_ordered;
-  assign mshr_l1_fill_dataless = dataless_reg[fill_id_reg];
+  assign mshr_l1_fill_dataless = entry_dataless[fill_id_reg];
   assign mshr_l1_fill_pinned = fill_ordered
-      && (kind_reg[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_UPGRADE);
+      && (entry_kind[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_UPGRADE);
   // way and slot belong to the reserved mshr only, and an ordered request may
   // overwrite them while an ordinary fill waits for the pipeline
   assign mshr_l1_fill_way = fill_ordered ? ord_way_reg : {WAY_BITS{1'b0}};
   assign mshr_l1_fill_slot = fill_ordered ? ord_slot_reg : {SLOT_BITS{1'b0}};
-  assign mshr_l1_fill_wb_valid = wb_held_reg[fill_id_reg];
-  assign mshr_l1_fill_wb_index = wb_index_reg[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
-  assign mshr_l1_fill_data = data_reg[fill_id_reg*512+:512];
+  assign mshr_l1_fill_wb_valid = entry_wb_held[fill_id_reg];
+  assign mshr_l1_fill_wb_index = entry_wb_index[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
+  assign mshr_l1_fill_data = entry_data[fill_id_reg*512+:512];
 
   // completion acknowledgements
   reg                     ack_valid_reg;
@@ -520,173 +488,91 @@ module hsb_mshr #(
   assign mshr_snp_ack_valid = ack_valid_reg;
   assign mshr_snp_ack_id = {{(TXN_ID_BITS - MSHR_ID_BITS) {1'b0}}, ack_id_reg};
 
-  // entry updates
-  generate
-    for (i = 0; i < MSHRS; i = i + 1) begin : g_entry
-      localparam [MSHR_ID_BITS-1:0] INDEX = i;
-      wire [STATE_BITS-1:0] state = state_reg[i*STATE_BITS+:STATE_BITS];
-      wire alloc0 = new0 && (new0_index == INDEX);
-      wire alloc1 = new1 && (new1_index == INDEX);
-      wire alloc_pf = pf_alloc && (pf_index == INDEX);
-      wire alloc_ord = ord_alloc && (INDEX == ORDERED);
-      wire req_take = req_load && req_pick_valid && !req_pick_wb
-          && (req_pick_index[MSHR_ID_BITS-1:0] == INDEX);
-      wire data_in = rdat_hit && (rdat_mshr == INDEX);
-      wire grant_data = data_in && m_rdat_last;
-      wire grant_dataless = rsp_grant && (rsp_mshr == INDEX);
-      wire nack = rsp_nack && (rsp_mshr == INDEX);
-      wire fill_take = fill_load && fill_pick_valid && (fill_pick_index == INDEX);
-      wire fill_done = l1_mshr_fill_done_valid && (l1_mshr_fill_done_id == INDEX)
-          && (state == ST_FILLING);
-      wire ack_take = ack_load && ack_pick_valid && (ack_pick_index == INDEX);
-      wire ack_done = ack_valid_reg && snp_mshr_ack_ready && (ack_id_reg == INDEX);
-      wire victim_dep = victim_now && (state == ST_REQ)
-          && (line_reg[i*LINE_BITS+:LINE_BITS] == victim_line);
-      wire [WAITERS-1:0] set_port0;
-      wire [WAITERS-1:0] set_port1;
-      wire [WAITERS-1:0] waiters_next = (waiter_valid_reg[i*WAITERS+:WAITERS]
-          & ~ret_pick_mask[i*WAITERS+:WAITERS]) | set_port0 | set_port1;
 
-      for (w = 0; w < WAITERS; w = w + 1) begin : g_slot
-        localparam [WAITER_BITS-1:0] SLOT = w;
-        assign set_port0[w] = (join0 && (join0_index == INDEX) && (join0_slot == SLOT))
-            || (alloc0 && (SLOT == 2'd0));
-        assign set_port1[w] = (join1 && (join1_index == INDEX) && (join1_slot == SLOT))
-            || (share && (new0_index == INDEX) && (SLOT == 2'd1))
-            || (alloc1 && (SLOT == 2'd0));
-
-        always @(posedge clk) begin
-          if (set_port0[w]) begin
-            waiter_id_reg[(i*WAITERS+w)*LOAD_ID_BITS+:LOAD_ID_BITS] <= port_id[LOAD_ID_BITS-1:0];
-            waiter_offset_reg[(i*WAITERS+w)*6+:6] <= port_offset[5:0];
-            waiter_size_reg[(i*WAITERS+w)*2+:2] <= port_size[1:0];
-          end else if (set_port1[w]) begin
-            waiter_id_reg[(i*WAITERS+w)*LOAD_ID_BITS+:LOAD_ID_BITS] <=
-                port_id[2*LOAD_ID_BITS-1:LOAD_ID_BITS];
-            waiter_offset_reg[(i*WAITERS+w)*6+:6] <= port_offset[11:6];
-            waiter_size_reg[(i*WAITERS+w)*2+:2] <= port_size[3:2];
-          end
-        end
-      end
-
-      // control state
-      always @(posedge clk) begin
-        if (rst) begin
-          state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
-          waiter_valid_reg[i*WAITERS+:WAITERS] <= {WAITERS{1'b0}};
-          dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= {WB_BUFFERS{1'b0}};
-          beat_reg[i] <= 1'b0;
-          dataless_reg[i] <= 1'b0;
-          grant_e_reg[i] <= 1'b0;
-          wb_held_reg[i] <= 1'b0;
-        end else begin
-          waiter_valid_reg[i*WAITERS+:WAITERS] <= waiters_next;
-          if (fill_take) begin
-            wb_held_reg[i] <= fill_pick_ordered || fill_buffer;
-          end
-          dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= (dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] & wb_active)
-              | (victim_dep ? victim_onehot : {WB_BUFFERS{1'b0}});
-          case (state)
-            ST_FREE: begin
-              beat_reg[i] <= 1'b0;
-              dataless_reg[i] <= 1'b0;
-              if (alloc0 || alloc1 || alloc_pf || alloc_ord) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_REQ;
-              end
-              if (alloc0) begin
-                dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= port0_wb_dep;
-              end else if (alloc1) begin
-                dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= port1_wb_dep;
-              end else begin
-                dep_wb_reg[i*WB_BUFFERS+:WB_BUFFERS] <= {WB_BUFFERS{1'b0}};
-              end
-            end
-            ST_REQ: begin
-              if (req_take) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_GRANT;
-              end
-            end
-            ST_GRANT: begin
-              if (data_in) begin
-                beat_reg[i] <= !beat_reg[i];
-              end
-              if (grant_data) begin
-                grant_e_reg[i] <= m_rdat_state;
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_RETURN;
-              end else if (grant_dataless) begin
-                grant_e_reg[i] <= `HSB_GRANT_E;
-                dataless_reg[i] <= 1'b1;
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_RETURN;
-              end else if (nack) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <=
-                    (waiters_next != {WAITERS{1'b0}}) ? ST_DROP : ST_FREE;
-              end
-            end
-            ST_RETURN: begin
-              if (waiters_next == {WAITERS{1'b0}}) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FILL;
-              end
-            end
-            ST_DROP: begin
-              if (waiters_next == {WAITERS{1'b0}}) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
-              end
-            end
-            ST_FILL: begin
-              if (fill_take) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FILLING;
-              end
-            end
-            ST_FILLING: begin
-              if (fill_done) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_ACK;
-              end
-            end
-            ST_ACK: begin
-              if (ack_take) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_ACK_OUT;
-              end
-            end
-            ST_ACK_OUT: begin
-              if (ack_done) begin
-                state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
-              end
-            end
-            default: begin
-              state_reg[i*STATE_BITS+:STATE_BITS] <= ST_FREE;
-            end
-          endcase
-        end
-      end
-
-      // request payload and line data
-      always @(posedge clk) begin
-        if (alloc0) begin
-          line_reg[i*LINE_BITS+:LINE_BITS] <= line0;
-          kind_reg[i*KIND_BITS+:KIND_BITS] <= `HSB_REQ_READ_SHARED;
-        end else if (alloc1) begin
-          line_reg[i*LINE_BITS+:LINE_BITS] <= line1;
-          kind_reg[i*KIND_BITS+:KIND_BITS] <= `HSB_REQ_READ_SHARED;
-        end else if (alloc_pf) begin
-          line_reg[i*LINE_BITS+:LINE_BITS] <= grp_mshr_pf_line;
-          kind_reg[i*KIND_BITS+:KIND_BITS] <= `HSB_REQ_READ_UNIQUE_PREFETCH;
-        end else if (alloc_ord) begin
-          line_reg[i*LINE_BITS+:LINE_BITS] <= grp_mshr_ord_line;
-          kind_reg[i*KIND_BITS+:KIND_BITS] <= grp_mshr_ord_upgrade ?
-              `HSB_REQ_UPGRADE : `HSB_REQ_READ_UNIQUE;
-        end
-        if (data_in && !beat_reg[i]) begin
-          data_reg[i*512+:256] <= m_rdat_data;
-        end
-        if (data_in && beat_reg[i]) begin
-          data_reg[i*512+256+:256] <= m_rdat_data;
-        end
-        if (fill_take) begin
-          wb_index_reg[i*WB_IDX_BITS+:WB_IDX_BITS] <= fill_pick_ordered ? WB_RESERVED : wb_pick;
-        end
-      end
-    end
-  endgenerate
+  // mshr entries
+  hsb_mshr_entries #(
+      .MSHRS       (MSHRS),
+      .WB_BUFFERS  (WB_BUFFERS),
+      .LOAD_ID_BITS(LOAD_ID_BITS)
+  ) u_entries (
+      .clk                    (clk),
+      .rst                    (rst),
+      .port_id                (port_id),
+      .port_offset            (port_offset),
+      .port_size              (port_size),
+      .line0                  (line0),
+      .line1                  (line1),
+      .grp_mshr_pf_line       (grp_mshr_pf_line),
+      .grp_mshr_ord_line      (grp_mshr_ord_line),
+      .grp_mshr_ord_upgrade   (grp_mshr_ord_upgrade),
+      .new0                   (new0),
+      .new0_index             (new0_index),
+      .new1                   (new1),
+      .new1_index             (new1_index),
+      .share                  (share),
+      .join0                  (join0),
+      .join0_index            (join0_index),
+      .join0_slot             (join0_slot),
+      .join1                  (join1),
+      .join1_index            (join1_index),
+      .join1_slot             (join1_slot),
+      .pf_alloc               (pf_alloc),
+      .pf_index               (pf_index),
+      .ord_alloc              (ord_alloc),
+      .port0_wb_dep           (port0_wb_dep),
+      .port1_wb_dep           (port1_wb_dep),
+      .req_load               (req_load),
+      .req_pick_valid         (req_pick_valid),
+      .req_pick_wb            (req_pick_wb),
+      .req_pick_index         (req_pick_index[MSHR_ID_BITS-1:0]),
+      .rdat_hit               (rdat_hit),
+      .rdat_mshr              (rdat_mshr),
+      .m_rdat_last            (m_rdat_last),
+      .m_rdat_state           (m_rdat_state),
+      .m_rdat_data            (m_rdat_data),
+      .rsp_grant              (rsp_grant),
+      .rsp_nack               (rsp_nack),
+      .rsp_mshr               (rsp_mshr),
+      .fill_load              (fill_load),
+      .fill_pick_valid        (fill_pick_valid),
+      .fill_pick_index        (fill_pick_index),
+      .fill_pick_ordered      (fill_pick_ordered),
+      .fill_buffer            (fill_buffer),
+      .wb_pick                (wb_pick),
+      .l1_mshr_fill_done_valid(l1_mshr_fill_done_valid),
+      .l1_mshr_fill_done_id   (l1_mshr_fill_done_id),
+      .ack_load               (ack_load),
+      .ack_pick_valid         (ack_pick_valid),
+      .ack_pick_index         (ack_pick_index),
+      .ack_done_valid         (ack_valid_reg && snp_mshr_ack_ready),
+      .ack_done_id            (ack_id_reg),
+      .victim_now             (victim_now),
+      .victim_line            (victim_line),
+      .victim_onehot          (victim_onehot),
+      .wb_active              (wb_active),
+      .ret_pick_mask          (ret_pick_mask),
+      .entry_kind             (entry_kind),
+      .entry_line             (entry_line),
+      .entry_beat             (entry_beat),
+      .entry_grant_e          (entry_grant_e),
+      .entry_dataless         (entry_dataless),
+      .entry_wb_index         (entry_wb_index),
+      .entry_wb_held          (entry_wb_held),
+      .entry_waiters          (entry_waiters),
+      .entry_waiter_id        (entry_waiter_id),
+      .entry_waiter_offset    (entry_waiter_offset),
+      .entry_waiter_size      (entry_waiter_size),
+      .entry_data             (entry_data),
+      .entry_free             (entry_free),
+      .entry_active           (entry_active),
+      .entry_joinable         (entry_joinable),
+      .entry_return           (entry_return),
+      .entry_data_ok          (entry_data_ok),
+      .entry_fill             (entry_fill),
+      .entry_grant            (entry_grant),
+      .entry_ack              (entry_ack),
+      .entry_send             (entry_send)
+  );
 
   // write-back buffers
   wire                     take_late_valid;
@@ -712,7 +598,7 @@ module hsb_mshr #(
       .reserve_valid    (fill_reserve || l1_mshr_walk_take),
       .reserve_index    (wb_pick),
       .ord_reserve      (ord_alloc),
-      .fill_done_valid  (l1_mshr_fill_done_valid && wb_held_reg[l1_mshr_fill_done_id]),
+      .fill_done_valid  (l1_mshr_fill_done_valid && entry_wb_held[l1_mshr_fill_done_id]),
       .fill_done_index  (victim_wb),
       .fill_done_victim (l1_mshr_fill_done_alloc && l1_mshr_fill_done_victim),
       .fill_done_line   (l1_mshr_fill_done_victim_line),
