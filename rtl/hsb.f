@@ -11,6 +11,7 @@ rtl/hsb_l1_tags.v
 rtl/hsb_l1_data.v
 rtl/hsb_l1_state.v
 rtl/hsb_l1_repl.v
+rtl/hsb_l1_walk.v
 rtl/hsb_l1_pipe.v
 rtl/hsb_l1.v
 rtl/hsb_mshr_arb.v
@@ -18,6 +19,7 @@ rtl/hsb_mshr_alloc.v
 rtl/hsb_mshr_ret.v
 rtl/hsb_mshr_wb.v
 rtl/hsb_mshr_obq.v
+rtl/hsb_mshr_entries.v
 rtl/hsb_mshr.v
 rtl/hsb_snp.v
 rtl/hsb_top.v

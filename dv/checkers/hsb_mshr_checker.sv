@@ -62,7 +62,15 @@ module hsb_mshr_checker #(
     input logic [    $clog2(OBQ_LINES+1)-1:0] obq_count,
     input logic                               obq_push_a,
     input logic                               obq_push_b,
-    input logic                               obq_pop
+    input logic                               obq_pop,
+    input logic                               fill_valid_reg,
+    input logic                               fill_reserve,
+    input logic                               l1_mshr_walk_claim,
+    input logic                               l1_mshr_walk_take,
+    input logic [     $clog2(WB_BUFFERS)-1:0] walk_spare_index,
+    input logic                               l1_mshr_walk_res_valid,
+    input logic [     $clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
+    input logic                               wb_reserved_state
 );
 
   localparam ORDERED = MSHRS - 1;
@@ -282,6 +290,30 @@ module hsb_mshr_checker #(
   assert property (all_free && !ret_pick_valid && !ret_stage_valid && !s_mret_valid
       && (fwd_mshr_valid == '0) |-> (waiting == '0));
 
+  // fills never wait for a write-back buffer
+  logic [MSHRS-1:0] entry_fill;
+  for (genvar i = 0; i < MSHRS; i++) begin : g_fill_ready
+    assign entry_fill[i] = entry_state[i*4+:4] == 4'd4;
+  end
+
+  a_fill_no_wait :
+  assert property (entry_fill != '0 && !fill_valid_reg |=> fill_valid_reg)
+  else $error("a fill waited outside the pipeline");
+
+  // the walk takes ordinary buffers first
+  a_walk_take_free :
+  assert property (l1_mshr_walk_take |-> l1_mshr_walk_claim && wb_free[walk_spare_index]
+      && (32'(walk_spare_index) != WB_RESERVED))
+  else $error("walk took a buffer that is not a free ordinary one");
+
+  a_walk_claim_first :
+  assert property (l1_mshr_walk_claim |-> !fill_reserve)
+  else $error("a fill took a write-back buffer during a walk");
+
+  a_walk_result_reserved :
+  assert property (l1_mshr_walk_res_valid |-> wb_reserved_state)
+  else $error("walk result for a buffer it did not hold");
+
   // outbound queue bound
   a_obq_bound :
   assert property ((32'(obq_count) + 32'(obq_push_a) + 32'(obq_push_b) - 32'(obq_pop))
@@ -300,56 +332,64 @@ bind hsb_mshr hsb_mshr_checker #(
     .SNOOP_ID_BITS(SNOOP_ID_BITS),
     .OBQ_LINES    (OBQ_LINES)
 ) u_checker (
-    .clk                  (clk),
-    .rst                  (rst),
-    .fwd_mshr_valid       (fwd_mshr_valid),
-    .fwd_mshr_id          (fwd_mshr_id),
-    .mshr_fwd_accept      (mshr_fwd_accept),
-    .s_mret_valid         (s_mret_valid),
-    .s_mret_id            (s_mret_id),
-    .s_mret_reason        (s_mret_reason),
-    .m_req_valid          (m_req_valid),
-    .m_req_ready          (m_req_ready),
-    .m_req_opcode         (m_req_opcode),
-    .m_req_id             (m_req_id),
-    .m_req_line           (m_req_line),
-    .m_rsp_valid          (m_rsp_valid),
-    .m_rsp_ready          (m_rsp_ready),
-    .m_rsp_opcode         (m_rsp_opcode),
-    .m_rsp_id             (m_rsp_id),
-    .m_rdat_ready         (m_rdat_ready),
-    .m_wdat_valid         (m_wdat_valid),
-    .m_wdat_ready         (m_wdat_ready),
-    .m_wdat_kind          (m_wdat_kind),
-    .m_wdat_id            (m_wdat_id),
-    .m_wdat_cancel        (m_wdat_cancel),
-    .m_wdat_last          (m_wdat_last),
-    .m_wdat_data          (m_wdat_data),
-    .mshr_l1_fill_valid   (mshr_l1_fill_valid),
-    .l1_mshr_fill_ready   (l1_mshr_fill_ready),
-    .mshr_l1_fill_id      (mshr_l1_fill_id),
-    .mshr_l1_fill_line    (mshr_l1_fill_line),
-    .mshr_l1_fill_state   (mshr_l1_fill_state),
-    .mshr_l1_fill_lock    (mshr_l1_fill_lock),
-    .mshr_l1_fill_dataless(mshr_l1_fill_dataless),
-    .mshr_l1_fill_pinned  (mshr_l1_fill_pinned),
-    .mshr_l1_fill_way     (mshr_l1_fill_way),
-    .mshr_l1_fill_slot    (mshr_l1_fill_slot),
-    .mshr_l1_fill_wb_index(mshr_l1_fill_wb_index),
-    .mshr_l1_fill_data    (mshr_l1_fill_data),
-    .mshr_snp_ack_valid   (mshr_snp_ack_valid),
-    .snp_mshr_ack_ready   (snp_mshr_ack_ready),
-    .mshr_snp_ack_id      (mshr_snp_ack_id),
-    .entry_state          (state_reg),
-    .entry_kind           (kind_reg),
-    .entry_line           (line_reg),
-    .wb_free              (wb_free),
-    .wb_active            (wb_active),
-    .wb_line              (wb_line),
-    .ret_pick_valid       (u_ret.pick_valid),
-    .ret_stage_valid      (u_ret.pick_valid_reg),
-    .obq_count            (u_obq.count_reg),
-    .obq_push_a           (u_obq.push_a_valid),
-    .obq_push_b           (u_obq.push_b_valid),
-    .obq_pop              (u_obq.pop)
+    .clk                   (clk),
+    .rst                   (rst),
+    .fwd_mshr_valid        (fwd_mshr_valid),
+    .fwd_mshr_id           (fwd_mshr_id),
+    .mshr_fwd_accept       (mshr_fwd_accept),
+    .s_mret_valid          (s_mret_valid),
+    .s_mret_id             (s_mret_id),
+    .s_mret_reason         (s_mret_reason),
+    .m_req_valid           (m_req_valid),
+    .m_req_ready           (m_req_ready),
+    .m_req_opcode          (m_req_opcode),
+    .m_req_id              (m_req_id),
+    .m_req_line            (m_req_line),
+    .m_rsp_valid           (m_rsp_valid),
+    .m_rsp_ready           (m_rsp_ready),
+    .m_rsp_opcode          (m_rsp_opcode),
+    .m_rsp_id              (m_rsp_id),
+    .m_rdat_ready          (m_rdat_ready),
+    .m_wdat_valid          (m_wdat_valid),
+    .m_wdat_ready          (m_wdat_ready),
+    .m_wdat_kind           (m_wdat_kind),
+    .m_wdat_id             (m_wdat_id),
+    .m_wdat_cancel         (m_wdat_cancel),
+    .m_wdat_last           (m_wdat_last),
+    .m_wdat_data           (m_wdat_data),
+    .mshr_l1_fill_valid    (mshr_l1_fill_valid),
+    .l1_mshr_fill_ready    (l1_mshr_fill_ready),
+    .mshr_l1_fill_id       (mshr_l1_fill_id),
+    .mshr_l1_fill_line     (mshr_l1_fill_line),
+    .mshr_l1_fill_state    (mshr_l1_fill_state),
+    .mshr_l1_fill_lock     (mshr_l1_fill_lock),
+    .mshr_l1_fill_dataless (mshr_l1_fill_dataless),
+    .mshr_l1_fill_pinned   (mshr_l1_fill_pinned),
+    .mshr_l1_fill_way      (mshr_l1_fill_way),
+    .mshr_l1_fill_slot     (mshr_l1_fill_slot),
+    .mshr_l1_fill_wb_index (mshr_l1_fill_wb_index),
+    .mshr_l1_fill_data     (mshr_l1_fill_data),
+    .mshr_snp_ack_valid    (mshr_snp_ack_valid),
+    .snp_mshr_ack_ready    (snp_mshr_ack_ready),
+    .mshr_snp_ack_id       (mshr_snp_ack_id),
+    .entry_state           (u_entries.state_reg),
+    .entry_kind            (entry_kind),
+    .entry_line            (entry_line),
+    .wb_free               (wb_free),
+    .wb_active             (wb_active),
+    .wb_line               (wb_line),
+    .ret_pick_valid        (u_ret.pick_valid),
+    .ret_stage_valid       (u_ret.pick_valid_reg),
+    .obq_count             (u_obq.count_reg),
+    .obq_push_a            (u_obq.push_a_valid),
+    .obq_push_b            (u_obq.push_b_valid),
+    .obq_pop               (u_obq.pop),
+    .fill_valid_reg        (fill_valid_reg),
+    .fill_reserve          (fill_reserve),
+    .l1_mshr_walk_claim    (l1_mshr_walk_claim),
+    .l1_mshr_walk_take     (l1_mshr_walk_take),
+    .walk_spare_index      (mshr_l1_walk_spare_index),
+    .l1_mshr_walk_res_valid(l1_mshr_walk_res_valid),
+    .l1_mshr_walk_res_index(l1_mshr_walk_res_index),
+    .wb_reserved_state     (u_wb.state_reg[l1_mshr_walk_res_index*3+:3] == 3'd1)
 );
