@@ -12,21 +12,17 @@ module hsb_grp #(
     input wire rst,
 
     input wire [3:0] cfg_rank_bits,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [EPOCH_BITS-1:0] cfg_epoch,
     input wire cfg_lock_hold,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // sb head item
     input  wire                                     sb_grp_valid,
     input  wire [                              1:0] sb_grp_kind,
     input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_head,
     input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // every group drains under the current modulus, because cfg_rank_bits
-    // changes only in narrow mode, and prefetching ahead into the next group is
-    // not done
     input  wire [                   EPOCH_BITS-1:0] sb_grp_epoch,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // prefetching ahead into the next group is not done
     input  wire                                     sb_grp_next_valid,
     input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
     input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
@@ -141,7 +137,6 @@ module hsb_grp #(
   reg     [  SB_IDX_BITS-1:0] head_reg;
   reg     [   COUNT_BITS-1:0] count_reg;
   reg     [    LINE_BITS-1:0] line_reg                                 [0:GROUP_LINES-1];
-  reg     [    RANK_BITS-1:0] rank_reg                                 [0:GROUP_LINES-1];
   reg     [     WAY_BITS-1:0] way_reg                                  [0:GROUP_LINES-1];
   reg     [  GROUP_LINES-1:0] full_reg;
 
@@ -206,6 +201,8 @@ module hsb_grp #(
   // item take
   wire                   take = state_idle && sb_grp_valid;
   wire                   take_lines = take && sb_grp_kind != `HSB_ITEM_FENCE;
+  // ranks follow cfg_rank_bits every cycle rather than being kept from the take,
+  // so an item held over a change of modulus locks in the order of the new one
   wire [  RANK_BITS-1:0] rank_mask = ~({RANK_BITS{1'b1}} << cfg_rank_bits);
   wire [  LINE_BITS-1:0] take_line                                           [0:GROUP_LINES-1];
   wire [GROUP_LINES-1:0] take_full;
@@ -270,7 +267,7 @@ module hsb_grp #(
   generate
     for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_leaf
       localparam [SLOT_BITS-1:0] SLOT_INDEX = s;
-      assign node_key[GROUP_LINES-1+s]  = {~candidate[s], rank_reg[s]};
+      assign node_key[GROUP_LINES-1+s]  = {~candidate[s], line_reg[s][RANK_BITS-1:0] & rank_mask};
       assign node_slot[GROUP_LINES-1+s] = SLOT_INDEX;
     end
     for (s = 0; s < GROUP_LINES - 1; s = s + 1) begin : g_node
@@ -289,12 +286,17 @@ module hsb_grp #(
   // no lock may issue
   // after a failed lock the next group probes every line first, so that its
   // missing lines are prefetched together
-  wire req_free = !req_valid_reg || l1_grp_ready;
+  // the hold is checked again at the output, because a first lock loaded in the
+  // cycle before the hold rises would otherwise still go out, and is withdrawn
+  wire epoch_hold = cfg_lock_hold && sb_grp_epoch == cfg_epoch;
+  wire first_lock = req_lock_pending && !phase_reg;
+  wire lock_withdraw = first_lock && epoch_hold;
+  wire req_free = !req_valid_reg || l1_grp_ready || lock_withdraw;
   wire req_accept = grp_l1_valid && l1_grp_ready;
   wire probe_accept = req_accept && req_op_reg == `HSB_GOP_PROBE;
   wire probe_any = |probe_reg;
   wire lock_allowed = state_run && pick_valid && !hold_reg && !result_fail &&
-      (phase_reg || snp_park_empty) && !(probe_lead_reg && probe_any);
+      (phase_reg || (snp_park_empty && !epoch_hold)) && !(probe_lead_reg && probe_any);
   wire load_lock = req_free && lock_allowed;
   wire load_probe = state_run && req_free && probe_any && !lock_allowed;
   wire load_need = kind_amo || !full_reg[pick_slot];
@@ -311,7 +313,7 @@ module hsb_grp #(
       (req_lock_pending ? req_slot_mask : NO_SLOTS) | load_lock_mask |
       (result_fail ? result_slot : NO_SLOTS);
 
-  assign grp_l1_valid = req_valid_reg && !rst;
+  assign grp_l1_valid = req_valid_reg && !lock_withdraw && !rst;
   assign grp_l1_op = req_op_reg;
   assign grp_l1_line = line_reg[req_slot_reg];
   assign grp_l1_slot = req_slot_reg;
@@ -421,7 +423,6 @@ module hsb_grp #(
     if (take_lines) begin
       for (i = 0; i < GROUP_LINES; i = i + 1) begin
         line_reg[i] <= take_line[i];
-        rank_reg[i] <= take_line[i][RANK_BITS-1:0] & rank_mask;
       end
       full_reg        <= take_full;
       amo_op_reg      <= sb_grp_amo_op;
@@ -489,7 +490,7 @@ module hsb_grp #(
         req_slot_reg  <= pick_slot;
         req_need_reg  <= load_need;
         req_pass_reg  <= pass_reg;
-      end else if (req_accept) begin
+      end else if (req_accept || lock_withdraw) begin
         req_valid_reg <= 1'b0;
       end
 
@@ -497,7 +498,7 @@ module hsb_grp #(
       if (result_fail) pass_reg <= ~pass_reg;
 
       if (take) phase_reg <= 1'b0;
-      else if (load_lock) phase_reg <= 1'b1;
+      else if (req_accept && req_op_reg == `HSB_GOP_LOCK) phase_reg <= 1'b1;
 
       // probe policy
       if (take) begin

@@ -5,15 +5,19 @@ module hsb_grp_checker #(
     parameter L1_SETS     = 128,
     parameter L1_WAYS     = 8,
     parameter GROUP_LINES = 16,
+    parameter EPOCH_BITS  = 2,
     parameter BULK_PORTS  = 4
 ) (
     input logic                                  clk,
     input logic                                  rst,
     input logic [                           3:0] cfg_rank_bits,
+    input logic [                EPOCH_BITS-1:0] cfg_epoch,
+    input logic                                  cfg_lock_hold,
     input logic                                  sb_grp_valid,
     input logic [                           1:0] sb_grp_kind,
     input logic [        $clog2(SB_ENTRIES)-1:0] sb_grp_head,
     input logic [     $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
+    input logic [                EPOCH_BITS-1:0] sb_grp_epoch,
     input logic [                           5:0] sb_grp_amo_offset,
     input logic [                           1:0] sb_grp_amo_size,
     input logic [             SB_ENTRIES*42-1:0] sb_entry_line,
@@ -289,10 +293,24 @@ module hsb_grp_checker #(
   a_amo_old_value :
   assert property (@(posedge clk) disable iff (rst) s_amo_resp_valid |-> s_amo_resp_data == amo_old);
 
-  // handshakes hold until taken
+  // no lock phase and no amo starts for an item of the held epoch
+  wire epoch_held = cfg_lock_hold && sb_grp_epoch == cfg_epoch;
+  wire first_lock_req = lock_req && !phase_started;
+
+  a_lock_hold :
+  assert property (@(posedge clk) disable iff (rst) lock_accept && !phase_started |-> !epoch_held);
+
+  // handshakes hold until taken, except a first lock withdrawn under the hold
   a_l1_stable :
   assert property (@(posedge clk) disable iff (rst)
-      grp_l1_valid && !l1_grp_ready |=> grp_l1_valid &&
+      grp_l1_valid && !l1_grp_ready && !first_lock_req |=> grp_l1_valid &&
+      $stable(
+      {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
+  ));
+
+  a_l1_first_lock_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_l1_valid && !l1_grp_ready && first_lock_req |=> epoch_held || grp_l1_valid &&
       $stable(
       {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
   ));
@@ -321,15 +339,19 @@ bind hsb_grp hsb_grp_checker #(
     .L1_SETS    (L1_SETS),
     .L1_WAYS    (L1_WAYS),
     .GROUP_LINES(GROUP_LINES),
+    .EPOCH_BITS (EPOCH_BITS),
     .BULK_PORTS (BULK_PORTS)
 ) u_checker (
     .clk                 (clk),
     .rst                 (rst),
     .cfg_rank_bits       (cfg_rank_bits),
+    .cfg_epoch           (cfg_epoch),
+    .cfg_lock_hold       (cfg_lock_hold),
     .sb_grp_valid        (sb_grp_valid),
     .sb_grp_kind         (sb_grp_kind),
     .sb_grp_head         (sb_grp_head),
     .sb_grp_count        (sb_grp_count),
+    .sb_grp_epoch        (sb_grp_epoch),
     .sb_grp_amo_offset   (sb_grp_amo_offset),
     .sb_grp_amo_size     (sb_grp_amo_size),
     .sb_entry_line       (sb_entry_line),

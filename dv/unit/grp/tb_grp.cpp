@@ -168,6 +168,8 @@ struct Settings {
   int prefetch_delay = 30;
   int reset_every = 0;
   bool amo_corners = false;
+  double change = 0.0;
+  double raise = 0.0;
 };
 
 struct PoolLine {
@@ -189,6 +191,7 @@ struct Item {
   int kind = ITEM_GROUP;
   int count = 0;
   int head = 0;
+  int epoch = 0;
   std::vector<int> pool_index;
   std::vector<Entry> original;
   int amo_op = 0;
@@ -244,6 +247,7 @@ class Bench {
   void start_fill();
   void background();
   void head_changed();
+  void update_hold();
   void tick();
 
   VerilatedContext* context_;
@@ -278,6 +282,18 @@ class Bench {
   uint64_t fill_block_until_ = 0;
   bool park_empty_ = true;
 
+  // reconfiguration hold
+  int epoch_ = 0;
+  bool hold_ = false;
+  bool hold_change_ = false;
+  uint64_t hold_until_ = 0;
+  bool item_locked_ = false;
+  bool first_lock_waiting_ = false;
+  int stat_changes_ = 0;
+  int stat_held_items_ = 0;
+  int stat_hold_on_lock_ = 0;
+  bool head_counted_ = false;
+
   int stat_locks_ = 0;
   int stat_fails_ = 0;
   int stat_squashes_ = 0;
@@ -298,6 +314,8 @@ void Bench::error(const std::string& text) {
 
 // line pool with a fixed way per line, at most L1_WAYS lines a set
 void Bench::reset_models() {
+  epoch_ = 0;
+  hold_ = false;
   results_.clear();
   read_data_.clear();
   prefetches_.clear();
@@ -371,6 +389,7 @@ void Bench::fill_sb() {
     Item item = make_item();
     if (sb_used_ + item.count > SB_ENTRIES) return;
     item.head = (sb_head_ + sb_used_) % SB_ENTRIES;
+    item.epoch = epoch_;
     for (int s = 0; s < item.count; s++) entries_[(item.head + s) % SB_ENTRIES] = item.original[s];
     sb_used_ += item.count;
     items_.push_back(item);
@@ -386,6 +405,7 @@ void Bench::refill() {
   while (corner_next_ < corner_items_.size() && sb_used_ < SB_ENTRIES) {
     Item item = corner_items_[corner_next_++];
     item.head = (sb_head_ + sb_used_) % SB_ENTRIES;
+    item.epoch = epoch_;
     entries_[item.head] = item.original[0];
     sb_used_ += 1;
     items_.push_back(item);
@@ -414,6 +434,8 @@ Bytes Bench::expected_line(int slot) {
 void Bench::head_changed() {
   slots_.assign(GROUP_LINES, SlotState());
   head_seen_ = true;
+  item_locked_ = false;
+  head_counted_ = false;
   if (items_.empty()) return;
   Item& item = items_.front();
   if (item.kind == ITEM_AMO && settings_.amo_corners && item.override_old) {
@@ -457,9 +479,41 @@ void Bench::start_fill() {
   fill_block_until_ = cycle_ + 1;
 }
 
+// a change advances the epoch and holds new-epoch items until the old ones are
+// gone; a raise holds the items of the current epoch for a while with no change
+void Bench::update_hold() {
+  if (in_reset_) {
+    hold_ = false;
+    return;
+  }
+  if (hold_) {
+    bool old_left = false;
+    for (const Item& item : items_) old_left |= item.epoch != epoch_;
+    if (cycle_ >= hold_until_ && !(hold_change_ && old_left)) hold_ = false;
+    return;
+  }
+  if (chance() < settings_.change) {
+    epoch_ = (epoch_ + 1) % 4;
+    hold_ = true;
+    hold_change_ = true;
+    hold_until_ = cycle_ + below(200);
+    stat_changes_++;
+  } else if (chance() < settings_.raise) {
+    hold_ = true;
+    hold_change_ = false;
+    hold_until_ = cycle_ + 1 + below(100);
+    stat_changes_++;
+  }
+}
+
 void Bench::drive() {
   top_->rst = in_reset_;
   top_->cfg_rank_bits = settings_.rank_bits;
+  const bool hold_before = hold_;
+  update_hold();
+  if (hold_ && !hold_before && first_lock_waiting_) stat_hold_on_lock_++;
+  top_->cfg_epoch = epoch_;
+  top_->cfg_lock_hold = hold_;
 
   // background state, prefetch completions and the ordered fill
   if (!in_reset_) {
@@ -480,7 +534,11 @@ void Bench::drive() {
     top_->sb_grp_kind = item.kind;
     top_->sb_grp_head = item.head;
     top_->sb_grp_count = item.count;
-    top_->sb_grp_epoch = 0;
+    top_->sb_grp_epoch = item.epoch;
+    if (hold_ && item.epoch == epoch_ && item.kind != ITEM_FENCE && !item_locked_ && !head_counted_) {
+      head_counted_ = true;
+      stat_held_items_++;
+    }
     top_->sb_grp_amo_op = item.amo_op;
     top_->sb_grp_amo_offset = item.amo_offset;
     top_->sb_grp_amo_size = item.amo_size;
@@ -575,6 +633,10 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     return;
   }
 
+  // no lock phase starts for an item of the held epoch
+  if (!item_locked_ && hold_ && item.epoch == epoch_) error("lock phase started under the hold");
+  item_locked_ = true;
+
   // squash by pass bit
   if (squash_ && pass == squash_pass_) {
     results_[cycle_ + 2] = Result{RES_SQUASHED, slot, 0, pass};
@@ -622,6 +684,7 @@ void Bench::observe() {
   }
 
   // maintenance pipeline request
+  first_lock_waiting_ = top_->grp_l1_valid && !top_->l1_grp_ready && top_->grp_l1_op == GOP_LOCK && !item_locked_;
   if (top_->grp_l1_valid && top_->l1_grp_ready)
     handle_request(top_->grp_l1_op, top_->grp_l1_line, top_->grp_l1_slot, top_->grp_l1_need_data,
                    top_->grp_l1_pass);
@@ -769,6 +832,10 @@ bool Bench::run(const Settings& settings) {
   errors_ = 0;
   generated_ = completed_ = 0;
   stat_locks_ = stat_fails_ = stat_squashes_ = stat_lines_ = stat_resets_ = 0;
+  stat_changes_ = stat_held_items_ = stat_hold_on_lock_ = 0;
+  epoch_ = 0;
+  hold_ = false;
+  first_lock_waiting_ = false;
   const uint64_t errors_before = context_->errorCount();
 
   // pool: random lines, one fixed way each
@@ -872,6 +939,9 @@ bool Bench::run(const Settings& settings) {
               pass ? "PASS" : "FAIL", settings.name.c_str(), SB_ENTRIES, GROUP_LINES, completed_, stat_lines_,
               stat_locks_, stat_fails_, stat_squashes_, stat_resets_, (unsigned long long)(cycle_ - start),
               assertion_errors ? " (assertion failures)" : "");
+  if (settings.change > 0 || settings.raise > 0)
+    std::printf("     %-22s %d holds, %d items held at the head, %d holds raised on a waiting first lock\n", "",
+                stat_changes_, stat_held_items_, stat_hold_on_lock_);
   return pass;
 }
 
@@ -982,6 +1052,18 @@ int main(int argc, char** argv) {
   resets.reset_every = 300;
   resets.items = 600;
   tests.push_back(resets);
+
+  Settings hold = base;
+  hold.name = "lock_hold";
+  hold.seed = 21;
+  hold.group_weight = 4;
+  hold.fence_weight = 1;
+  hold.amo_weight = 1;
+  hold.l1_ready = 0.5;
+  hold.change = 0.004;
+  hold.raise = 0.02;
+  hold.items = 800;
+  tests.push_back(hold);
 
   // +seed=N moves every test to another fixed seed
   uint32_t seed_offset = 0;
