@@ -341,18 +341,69 @@ snoop still fits.
 Group sequencer
 ---------------
 
-``hsb_grp`` takes the head item. For a group it reads the lines' ranks
-(``line[cfg_rank_bits-1:0]``), waits for ``snp_park_empty``, then locks in
-ascending rank, issuing locks one a cycle; a lock checks ownership itself.
-Probes fill only the cycles in which no lock may issue. After a group whose
-lock failed, the next group first probes every line and prefetches the lines
-that are not owned, so that its missing lines are requested together; its
-locks do not wait for the probe results. After a failed lock it sends the
-ordered request on the reserved MSHR (Upgrade when the lock failed in S, with
-the pinned way; ReadUnique otherwise), probes again and prefetches the
-remaining unowned lines, and continues after the locked install. Merge data
-goes to the SB entry. When every line is locked and full, it writes up to four
-lines a cycle, then raises ``grp_l1_unlock`` and ``grp_sb_done`` together.
-A fence item completes at once with ``s_fence_done``. An AMO item locks its
-line with data, computes, writes the line, unlocks, and answers on
-``s_amo_resp_*``.
+``hsb_grp`` works on the head item and looks one sealed group ahead. It takes
+the head item when it is idle. While it works on an item it copies the lines
+of the following sealed group (``sb_grp_next_*``) into a second bank, and when
+the head group finishes, that group moves into the head bank in the same
+cycle, so the next lock phase needs no take cycle.
+
+Every line of the head item and of the next group is probed once. A probe
+that finds the line outside E and M marks it for a prefetch, and
+ReadUniquePrefetch requests go out on ``grp_mshr_pf_*``, one a cycle, head
+lines first. A line whose prefetch has gone out is pending until its fill is
+taken by the maintenance pipeline (``mshr_l1_fill_*``) or until a Nack
+answers its transaction. The sequencer learns the transaction id from the
+prefetch request on ``m_req`` and matches it against the Nack on ``m_rsp``.
+Probes fill the pipeline cycles in which no lock may issue, head lines before
+next-group lines, so they never delay a lock. A probe result returns two
+cycles after the pipeline takes the probe, and that fixed distance tells head
+and next-group results apart.
+
+``hsb_mshr`` accepts every prefetch and drops one that would take an MSHR
+kept for loads, or whose line already has a transaction, without telling the
+sender. The sequencer therefore keeps no
+more prefetches pending than the MSHRs accept while no load holds one. A
+pending line that sees no fill and no Nack within a fixed wait after the last
+such event of any pending line is taken as dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - large
+     - small
+   * - pending prefetches, at most (``MSHRS-1 - (MSHRS+3)/4``)
+     - 11
+     - 5
+   * - wait before a pending prefetch is taken as dropped
+     - 63 cycles
+     - 63 cycles
+
+A prefetch that was Nacked or dropped is not sent again. The one exception is a
+failed lock: the item's lines that are neither locked nor pending are then
+probed again and prefetched if they are still not owned.
+
+A lock phase starts when the parking buffer is empty (``snp_park_empty``), no
+line of the item is pending or waiting to send its prefetch, and the item is
+not held. An item is held while ``cfg_lock_hold`` is high and ``sb_grp_epoch``
+equals ``cfg_epoch``. Its probes and prefetches go on. The hold is checked
+again on the request itself, so a first lock that was loaded in the cycle
+before the hold rose is withdrawn and never reaches the pipeline. Once the
+first lock has been taken, the phase runs to its end.
+
+Ranks are the low ``cfg_rank_bits`` bits of each line, taken every cycle
+rather than at the take, so an item held across a change of modulus locks in
+the order of the new one. Locks issue one a cycle in ascending rank, and each
+lock checks ownership itself. A lock whose line is pending waits for it. After
+a failed lock the sequencer sends the ordered request on the reserved MSHR
+(Upgrade when the lock failed in S, with the pinned way, ReadUnique
+otherwise), probes the remaining lines again, and continues after the locked
+install. After an item whose lock failed, the next item issues all of its
+remaining probes before its first lock, so that its missing lines are
+prefetched together. Merge data goes to the SB entry.
+
+When every line is locked and full, up to four lines a cycle are written.
+``grp_l1_unlock`` and ``grp_sb_done`` are raised together in the cycle of the
+last bulk-write grant. A fence item completes in the cycle after its take
+with ``s_fence_done``. An AMO item locks its line with data, computes, writes
+the line, unlocks, and answers on ``s_amo_resp_*`` in the cycle of its write.

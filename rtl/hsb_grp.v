@@ -5,6 +5,8 @@ module hsb_grp #(
     parameter L1_SETS     = 128,
     parameter L1_WAYS     = 8,
     parameter GROUP_LINES = 16,
+    parameter MSHRS       = 16,
+    parameter TXN_ID_BITS = 6,
     parameter EPOCH_BITS  = 2,
     parameter BULK_PORTS  = 4
 ) (
@@ -21,12 +23,9 @@ module hsb_grp #(
     input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_head,
     input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
     input  wire [                   EPOCH_BITS-1:0] sb_grp_epoch,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // prefetching ahead into the next group is not done
     input  wire                                     sb_grp_next_valid,
     input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
     input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                              3:0] sb_grp_amo_op,
     /* verilator lint_off UNUSEDSIGNAL */
     // an amo is aligned, so its two low offset bits are zero
@@ -83,6 +82,22 @@ module hsb_grp #(
     output wire [$clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
     input  wire                           mshr_grp_ord_ready,
 
+    // fills taken by the maintenance pipeline
+    input wire        mshr_l1_fill_valid,
+    input wire [41:0] mshr_l1_fill_line,
+    input wire        l1_mshr_fill_ready,
+
+    // prefetch requests and their nacks on the l2 channels
+    input wire                   m_req_valid,
+    input wire                   m_req_ready,
+    input wire [            2:0] m_req_opcode,
+    input wire [TXN_ID_BITS-1:0] m_req_id,
+    input wire [           41:0] m_req_line,
+    input wire                   m_rsp_valid,
+    input wire                   m_rsp_ready,
+    input wire [            1:0] m_rsp_opcode,
+    input wire [TXN_ID_BITS-1:0] m_rsp_id,
+
     input wire snp_park_empty,
 
     // fence and amo completion
@@ -106,15 +121,28 @@ module hsb_grp #(
   localparam ROUND_BITS = COUNT_BITS - PORT_BITS;
   localparam SUM_BITS = SB_IDX_BITS + SLOT_BITS + 1;
   localparam TAG_BITS = 8;
-  localparam INFLIGHT_BITS = 3;
+  localparam BANK_SLOTS = 2 * GROUP_LINES;
+  localparam BANK_BITS = SLOT_BITS + 1;
+  localparam PENDING_BITS = $clog2(BANK_SLOTS + 1);
   localparam [GROUP_LINES-1:0] NO_SLOTS = 0;
   localparam [GROUP_LINES-1:0] ONE_SLOT = 1;
+
+  // prefetches in flight stop where hsb_mshr would refuse the next one, so that
+  // none is dropped for want of an mshr while loads leave the mshrs alone
+  localparam ORDINARY = MSHRS - 1;
+  localparam PREFETCH_MOST = ORDINARY - (ORDINARY + 4) / 4;
+  localparam [PENDING_BITS-1:0] PREFETCH_LIMIT = PREFETCH_MOST[PENDING_BITS-1:0];
+
+  // a prefetch that sees no fill or nack this long after the last one of any
+  // line is taken as dropped, and its line is then locked without waiting
+  localparam WAIT_BITS = 6;
+  localparam [WAIT_BITS-1:0] WAIT_LAST = {WAIT_BITS{1'b1}};
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_RUN = 3'd1;
   localparam [2:0] STATE_COMPUTE = 3'd2;
   localparam [2:0] STATE_WRITE = 3'd3;
-  localparam [2:0] STATE_FINISH = 3'd4;
+  localparam [2:0] STATE_FENCE = 3'd4;
 
   // sb index of a slot, the carry drops out of the wrap
   function [SB_IDX_BITS-1:0] entry_of;
@@ -129,97 +157,140 @@ module hsb_grp #(
     end
   endfunction
 
-  integer                     i;
+  integer i;
 
   // item state
-  reg     [              2:0] state_reg;
-  reg     [              1:0] kind_reg;
-  reg     [  SB_IDX_BITS-1:0] head_reg;
-  reg     [   COUNT_BITS-1:0] count_reg;
-  reg     [    LINE_BITS-1:0] line_reg                                 [0:GROUP_LINES-1];
-  reg     [     WAY_BITS-1:0] way_reg                                  [0:GROUP_LINES-1];
-  reg     [  GROUP_LINES-1:0] full_reg;
+  reg [2:0] state_reg;
+  reg [1:0] kind_reg;
+  reg [SB_IDX_BITS-1:0] head_reg;
+  reg [COUNT_BITS-1:0] count_reg;
+  reg [LINE_BITS-1:0] line_reg[0:GROUP_LINES-1];
+  reg [WAY_BITS-1:0] way_reg[0:GROUP_LINES-1];
+  reg [GROUP_LINES-1:0] full_reg;
 
   // per-slot progress
-  reg     [  GROUP_LINES-1:0] locked_reg;
-  reg     [  GROUP_LINES-1:0] issued_reg;
-  reg     [  GROUP_LINES-1:0] need_reg;
-  reg     [  GROUP_LINES-1:0] merged_reg;
-  reg     [  GROUP_LINES-1:0] probe_reg;
-  reg     [  GROUP_LINES-1:0] prefetch_reg;
-  reg     [INFLIGHT_BITS-1:0] probe_count_reg;
+  reg [GROUP_LINES-1:0] locked_reg;
+  reg [GROUP_LINES-1:0] issued_reg;
+  reg [GROUP_LINES-1:0] need_reg;
+  reg [GROUP_LINES-1:0] merged_reg;
+  reg [GROUP_LINES-1:0] probe_reg;
+  reg [GROUP_LINES-1:0] prefetch_reg;
+  reg [GROUP_LINES-1:0] pending_reg;
+
+  // next sealed group
+  reg next_valid_reg;
+  reg [SB_IDX_BITS-1:0] next_head_reg;
+  reg [COUNT_BITS-1:0] next_count_reg;
+  reg [LINE_BITS-1:0] next_line_reg[0:GROUP_LINES-1];
+  reg [GROUP_LINES-1:0] next_full_reg;
+  reg [GROUP_LINES-1:0] next_probe_reg;
+  reg [GROUP_LINES-1:0] next_prefetch_reg;
+  reg [GROUP_LINES-1:0] next_pending_reg;
+
+  // probes in the maintenance pipeline, two stages, with the bank they belong to
+  reg [1:0] flight_valid_reg;
+  reg [1:0] flight_next_reg;
+  reg [SLOT_BITS-1:0] flight_slot_reg;
+
+  // fill, prefetch request and nack seen one cycle late, and the prefetch wait
+  reg fill_seen_reg;
+  reg [LINE_BITS-1:0] fill_line_reg;
+  reg request_seen_reg;
+  reg [LINE_BITS-1:0] request_line_reg;
+  reg [TXN_ID_BITS-1:0] request_id_reg;
+  reg nack_seen_reg;
+  reg [TXN_ID_BITS-1:0] nack_id_reg;
+  reg [WAIT_BITS-1:0] wait_reg;
+
+  // transaction of each prefetch in flight
+  reg [TXN_ID_BITS-1:0] txn_reg[0:GROUP_LINES-1];
+  reg [GROUP_LINES-1:0] txn_known_reg;
+  reg [TXN_ID_BITS-1:0] next_txn_reg[0:GROUP_LINES-1];
+  reg [GROUP_LINES-1:0] next_txn_known_reg;
 
   // request to the maintenance pipeline
-  reg                         req_valid_reg;
-  reg     [              1:0] req_op_reg;
-  reg     [    SLOT_BITS-1:0] req_slot_reg;
-  reg                         req_need_reg;
-  reg                         req_pass_reg;
-  reg                         pass_reg;
-  reg                         phase_reg;
-  reg                         hold_reg;
-  reg                         failed_reg;
-  reg                         probe_lead_reg;
-  reg                         probe_first_reg;
+  reg req_valid_reg;
+  reg [1:0] req_op_reg;
+  reg [SLOT_BITS-1:0] req_slot_reg;
+  reg req_next_reg;
+  reg req_need_reg;
+  reg req_pass_reg;
+  reg pass_reg;
+  reg phase_reg;
+  reg hold_reg;
+  reg failed_reg;
+  reg probe_lead_reg;
+  reg probe_first_reg;
 
   // ordered request
-  reg                         ord_valid_reg;
-  reg                         ord_wait_reg;
-  reg     [    SLOT_BITS-1:0] ord_slot_reg;
-  reg                         ord_upgrade_reg;
-  reg     [     WAY_BITS-1:0] ord_way_reg;
-
+  reg ord_valid_reg;
+  reg ord_wait_reg;
+  reg [SLOT_BITS-1:0] ord_slot_reg;
+  reg ord_upgrade_reg;
+  reg [WAY_BITS-1:0] ord_way_reg;
 
   // amo
-  reg     [              3:0] amo_op_reg;
-  reg     [              5:2] amo_offset_reg;
-  reg                         amo_word_reg;
-  reg     [             63:0] amo_operand_reg;
-  reg     [             63:0] amo_old_reg;
-  reg     [             63:0] amo_new_reg;
+  reg [3:0] amo_op_reg;
+  reg [5:2] amo_offset_reg;
+  reg amo_word_reg;
+  reg [63:0] amo_operand_reg;
+  reg [63:0] amo_old_reg;
+  reg [63:0] amo_new_reg;
 
-  wire                        state_idle = state_reg == STATE_IDLE;
-  wire                        state_run = state_reg == STATE_RUN;
-  wire                        state_write = state_reg == STATE_WRITE;
-  wire                        state_finish = state_reg == STATE_FINISH;
-  wire                        kind_amo = kind_reg == `HSB_ITEM_AMO;
-  wire                        kind_fence = kind_reg == `HSB_ITEM_FENCE;
+  wire state_idle = state_reg == STATE_IDLE;
+  wire state_run = state_reg == STATE_RUN;
+  wire state_compute = state_reg == STATE_COMPUTE;
+  wire state_write = state_reg == STATE_WRITE;
+  wire state_fence = state_reg == STATE_FENCE;
+  wire state_busy = state_run || state_compute || state_write;
+  wire kind_amo = kind_reg == `HSB_ITEM_AMO;
 
   // group membership
-  wire    [  GROUP_LINES-1:0] member;
-  wire    [  GROUP_LINES-1:0] take_member;
+  wire [GROUP_LINES-1:0] member;
+  wire [GROUP_LINES-1:0] next_member;
+  wire [GROUP_LINES-1:0] fetch_member;
+
+  // the head is read from the sb only when idle, the next group only when busy
+  wire [SB_IDX_BITS-1:0] fetch_head = state_idle ? sb_grp_head : sb_grp_next_head;
+  wire [COUNT_BITS-1:0] fetch_count = state_idle ? sb_grp_count : sb_grp_next_count;
 
   genvar s;
   generate
     for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_member
       localparam [COUNT_BITS-1:0] SLOT_COUNT = s;
       assign member[s] = count_reg > SLOT_COUNT;
-      assign take_member[s] = sb_grp_count > SLOT_COUNT;
+      assign next_member[s] = next_count_reg > SLOT_COUNT;
+      assign fetch_member[s] = fetch_count > SLOT_COUNT;
     end
   endgenerate
 
-  // item take
-  wire                   take = state_idle && sb_grp_valid;
-  wire                   take_lines = take && sb_grp_kind != `HSB_ITEM_FENCE;
+  // item take and next-group fetch
+  wire take = state_idle && sb_grp_valid;
+  wire take_lines = take && sb_grp_kind != `HSB_ITEM_FENCE;
+  wire write_last;
+  wire next_fetch = state_busy && !write_last && sb_grp_next_valid && !next_valid_reg;
+  wire promote = write_last && next_valid_reg;
+  wire start = take || promote;
+
   // ranks follow cfg_rank_bits every cycle rather than being kept from the take,
   // so an item held over a change of modulus locks in the order of the new one
-  wire [  RANK_BITS-1:0] rank_mask = ~({RANK_BITS{1'b1}} << cfg_rank_bits);
-  wire [  LINE_BITS-1:0] take_line                                           [0:GROUP_LINES-1];
-  wire [GROUP_LINES-1:0] take_full;
+  wire [RANK_BITS-1:0] rank_mask = ~({RANK_BITS{1'b1}} << cfg_rank_bits);
+  wire [LINE_BITS-1:0] fetch_line[0:GROUP_LINES-1];
+  wire [GROUP_LINES-1:0] fetch_full;
 
   generate
-    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_take
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_fetch
       localparam [SLOT_BITS:0] SLOT_INDEX = s;
-      wire [SB_IDX_BITS-1:0] entry = entry_of(sb_grp_head, SLOT_INDEX);
-      assign take_line[s] = sb_entry_line[entry*LINE_BITS+:LINE_BITS];
-      assign take_full[s] = sb_entry_full[entry];
+      wire [SB_IDX_BITS-1:0] entry = entry_of(fetch_head, SLOT_INDEX);
+      assign fetch_line[s] = sb_entry_line[entry*LINE_BITS+:LINE_BITS];
+      assign fetch_full[s] = sb_entry_full[entry];
     end
   endgenerate
 
   // results
-  wire result_probe = l1_grp_res_valid &&
+  wire result_probe = l1_grp_res_valid && flight_valid_reg[1] &&
       (l1_grp_res_code == `HSB_GRES_OWNED || l1_grp_res_code == `HSB_GRES_NOT_OWNED);
-  wire result_not_owned = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_NOT_OWNED;
+  wire result_not_owned = result_probe && l1_grp_res_code == `HSB_GRES_NOT_OWNED;
   wire result_locked = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_LOCKED;
   wire result_fail = state_run && l1_grp_res_valid &&
       (l1_grp_res_code == `HSB_GRES_FAIL_S || l1_grp_res_code == `HSB_GRES_FAIL_I);
@@ -243,16 +314,28 @@ module hsb_grp #(
   assign grp_sb_merge_index = entry_of(head_reg, {1'b0, merge_slot});
   assign grp_sb_merge_data  = l1_rdata;
 
-  // lowest probe and prefetch slots
+  // lowest probe slots, and the lowest prefetch slot over both banks, head first
+  wire [BANK_SLOTS-1:0] prefetch_want = {next_prefetch_reg, state_run ? prefetch_reg : NO_SLOTS};
   reg [SLOT_BITS-1:0] probe_slot;
-  reg [SLOT_BITS-1:0] prefetch_slot;
+  reg [SLOT_BITS-1:0] next_probe_slot;
+  reg [BANK_BITS-1:0] prefetch_pick;
+  reg [PENDING_BITS-1:0] pending_count;
 
   always @* begin
     probe_slot = 0;
-    prefetch_slot = 0;
+    next_probe_slot = 0;
+    prefetch_pick = 0;
+    pending_count = 0;
     for (i = GROUP_LINES - 1; i >= 0; i = i - 1) begin
       if (probe_reg[i]) probe_slot = i[SLOT_BITS-1:0];
-      if (prefetch_reg[i]) prefetch_slot = i[SLOT_BITS-1:0];
+      if (next_probe_reg[i]) next_probe_slot = i[SLOT_BITS-1:0];
+    end
+    for (i = BANK_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (prefetch_want[i]) prefetch_pick = i[BANK_BITS-1:0];
+    end
+    for (i = 0; i < GROUP_LINES; i = i + 1) begin
+      pending_count = pending_count + {{(PENDING_BITS - 1) {1'b0}}, pending_reg[i]} +
+          {{(PENDING_BITS - 1) {1'b0}}, next_pending_reg[i]};
     end
   end
 
@@ -281,11 +364,13 @@ module hsb_grp #(
   wire [SLOT_BITS-1:0] pick_slot = node_slot[0];
 
   // request selection
-  // a group that follows one without a failed lock goes straight to its locks,
-  // because a lock checks ownership itself, and probes only fill cycles in which
-  // no lock may issue
-  // after a failed lock the next group probes every line first, so that its
-  // missing lines are prefetched together
+  // locks go first and probes fill the cycles in which no lock may issue, head
+  // before next group
+  // a lock waits while its line has a prefetch in flight, and the first lock
+  // waits for every line of the item, so that a line on its way is not asked for
+  // again on the reserved mshr
+  // after a failed lock the next item probes every line before its first lock,
+  // so that its missing lines are prefetched together
   // the hold is checked again at the output, because a first lock loaded in the
   // cycle before the hold rises would otherwise still go out, and is withdrawn
   wire epoch_hold = cfg_lock_hold && sb_grp_epoch == cfg_epoch;
@@ -295,33 +380,94 @@ module hsb_grp #(
   wire req_accept = grp_l1_valid && l1_grp_ready;
   wire probe_accept = req_accept && req_op_reg == `HSB_GOP_PROBE;
   wire probe_any = |probe_reg;
+  wire lines_ready;
+  wire head_flight = |(flight_valid_reg & ~flight_next_reg);
+  wire first_ready = snp_park_empty && !epoch_hold && pending_reg == 0 && prefetch_reg == 0;
   wire lock_allowed = state_run && pick_valid && !hold_reg && !result_fail &&
-      (phase_reg || (snp_park_empty && !epoch_hold)) && !(probe_lead_reg && probe_any);
+      !pending_reg[pick_slot] && (phase_reg || first_ready) &&
+      !(probe_lead_reg && (probe_any || head_flight));
   wire load_lock = req_free && lock_allowed;
-  wire load_probe = state_run && req_free && probe_any && !lock_allowed;
+  wire load_probe = state_run && req_free && probe_any && !lock_allowed && !lines_ready;
+  wire load_next_probe = state_busy && req_free && |next_probe_reg && !lock_allowed &&
+      !load_probe && !write_last;
   wire load_need = kind_amo || !full_reg[pick_slot];
   wire [GROUP_LINES-1:0] load_lock_mask = load_lock ? ONE_SLOT << pick_slot : NO_SLOTS;
   wire [GROUP_LINES-1:0] accept_lock_mask = (req_accept && req_op_reg == `HSB_GOP_LOCK) ?
       req_slot_mask : NO_SLOTS;
-  wire [GROUP_LINES-1:0] prefetch_accept_mask = (grp_mshr_pf_valid && mshr_grp_pf_ready) ?
-      ONE_SLOT << prefetch_slot : NO_SLOTS;
   wire [GROUP_LINES-1:0] ord_slot_mask = ord_wait_reg ? ONE_SLOT << ord_slot_reg : NO_SLOTS;
-  wire [GROUP_LINES-1:0] prefetch_set = result_not_owned ? result_slot & member : NO_SLOTS;
+
+  // prefetch sent this cycle, by bank
+  wire prefetch_send = grp_mshr_pf_valid && mshr_grp_pf_ready;
+  wire [BANK_SLOTS-1:0] prefetch_sent = prefetch_send ?
+      {{(BANK_SLOTS - 1) {1'b0}}, 1'b1} << prefetch_pick : {BANK_SLOTS{1'b0}};
+
+  // probe results, by bank
+  wire result_next = flight_next_reg[1];
+  wire [GROUP_LINES-1:0] not_owned = (result_not_owned && !result_next && state_run) ?
+      result_slot & member : NO_SLOTS;
+  wire [GROUP_LINES-1:0] next_not_owned = (result_not_owned && result_next) ?
+      result_slot & next_member : NO_SLOTS;
+
+  // a fill or a nack of the item lines ends their prefetches
+  wire [GROUP_LINES-1:0] fill_match;
+  wire [GROUP_LINES-1:0] next_fill_match;
+  wire [GROUP_LINES-1:0] request_match;
+  wire [GROUP_LINES-1:0] next_request_match;
+  wire [GROUP_LINES-1:0] nack_match;
+  wire [GROUP_LINES-1:0] next_nack_match;
+
+  generate
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_fill
+      assign fill_match[s] = fill_seen_reg && line_reg[s] == fill_line_reg;
+      assign next_fill_match[s] = fill_seen_reg && next_line_reg[s] == fill_line_reg;
+      assign request_match[s] = request_seen_reg && pending_reg[s] &&
+          line_reg[s] == request_line_reg;
+      assign next_request_match[s] = request_seen_reg && next_pending_reg[s] &&
+          next_line_reg[s] == request_line_reg;
+      assign nack_match[s] = nack_seen_reg && txn_known_reg[s] && txn_reg[s] == nack_id_reg;
+      assign next_nack_match[s] = nack_seen_reg && next_txn_known_reg[s] &&
+          next_txn_reg[s] == nack_id_reg;
+    end
+  endgenerate
+
+  wire [GROUP_LINES-1:0] arrived = fill_match | nack_match;
+  wire [GROUP_LINES-1:0] next_arrived = next_fill_match | next_nack_match;
+
+  wire wait_over = wait_reg == WAIT_LAST;
+  wire [GROUP_LINES-1:0] wait_clear = wait_over ? {GROUP_LINES{1'b1}} : NO_SLOTS;
+
+  // lines already on their way are not probed again after a failed lock
+  wire req_probe = req_valid_reg && !req_next_reg && req_op_reg == `HSB_GOP_PROBE;
+  wire [GROUP_LINES-1:0] probe_busy = pending_reg | prefetch_reg |
+      (req_probe ? req_slot_mask : NO_SLOTS) |
+      ((flight_valid_reg[0] && !flight_next_reg[0]) ? ONE_SLOT << flight_slot_reg : NO_SLOTS) |
+      (load_probe ? ONE_SLOT << probe_slot : NO_SLOTS);
 
   // no prefetch once the line's lock is under way
   wire [GROUP_LINES-1:0] prefetch_stop = locked_reg | issued_reg | ord_slot_mask |
       (req_lock_pending ? req_slot_mask : NO_SLOTS) | load_lock_mask |
       (result_fail ? result_slot : NO_SLOTS);
 
+  // next values of the next-group bank, which a promotion moves to the head
+  wire [GROUP_LINES-1:0] next_probe_load = load_next_probe ? ONE_SLOT << next_probe_slot : NO_SLOTS;
+  wire [GROUP_LINES-1:0] next_probe_new = next_probe_reg & ~next_probe_load;
+  wire [GROUP_LINES-1:0] next_prefetch_new = (next_prefetch_reg | next_not_owned) &
+      ~prefetch_sent[BANK_SLOTS-1:GROUP_LINES] & ~next_fill_match;
+  wire [GROUP_LINES-1:0] next_pending_new = (next_pending_reg |
+      prefetch_sent[BANK_SLOTS-1:GROUP_LINES]) & ~next_arrived & ~wait_clear;
+  wire [GROUP_LINES-1:0] next_txn_known_new = (next_txn_known_reg | next_request_match) &
+      ~prefetch_sent[BANK_SLOTS-1:GROUP_LINES];
+
   assign grp_l1_valid = req_valid_reg && !lock_withdraw && !rst;
   assign grp_l1_op = req_op_reg;
-  assign grp_l1_line = line_reg[req_slot_reg];
+  assign grp_l1_line = req_next_reg ? next_line_reg[req_slot_reg] : line_reg[req_slot_reg];
   assign grp_l1_slot = req_slot_reg;
   assign grp_l1_need_data = req_need_reg;
   assign grp_l1_pass = req_pass_reg;
 
-  assign grp_mshr_pf_valid = state_run && |prefetch_reg && !rst;
-  assign grp_mshr_pf_line = line_reg[prefetch_slot];
+  assign grp_mshr_pf_valid = |prefetch_want && pending_count < PREFETCH_LIMIT && !rst;
+  assign grp_mshr_pf_line = prefetch_pick[SLOT_BITS] ? next_line_reg[prefetch_pick[SLOT_BITS-1:0]] :
+      line_reg[prefetch_pick[SLOT_BITS-1:0]];
 
   assign grp_mshr_ord_valid = ord_valid_reg && !rst;
   assign grp_mshr_ord_line = line_reg[ord_slot_reg];
@@ -333,8 +479,9 @@ module hsb_grp #(
   wire [GROUP_LINES-1:0] locked_now = locked_reg | result_held;
   wire [GROUP_LINES-1:0] merged_now = merged_reg | (merge ? ONE_SLOT << merge_slot : NO_SLOTS);
   wire [GROUP_LINES-1:0] issued_now = issued_reg & ~(result_lock_done ? result_slot : NO_SLOTS);
-  wire lines_ready = &(locked_now | ~member) && &(merged_now | ~need_reg | ~member) &&
-      !req_valid_reg && probe_count_reg == 0 && issued_now == 0 && !hold_reg && !ord_wait_reg;
+  wire req_head = req_valid_reg && !req_next_reg;
+  assign lines_ready = &(locked_now | ~member) && &(merged_now | ~need_reg | ~member) &&
+      !req_head && issued_now == 0 && !hold_reg && !ord_wait_reg;
 
   // bulk write, port p takes slots p, p+BULK_PORTS, ...
   wire [BULK_PORTS-1:0] port_more;
@@ -385,14 +532,15 @@ module hsb_grp #(
       .old_value(amo_old_value)
   );
 
-  // completion
-  assign grp_sb_done = state_finish && !rst;
-  assign grp_l1_unlock = grp_sb_done && !kind_fence;
-  assign grp_ev_group = grp_sb_done && !kind_fence;
-  assign s_fence_done = grp_sb_done && kind_fence;
-  assign s_amo_resp_valid = grp_sb_done && kind_amo;
+  // completion in the cycle of the last bulk-write grant
+  assign write_last = state_write && port_more == 0;
+  assign grp_sb_done = (write_last || state_fence) && !rst;
+  assign grp_l1_unlock = write_last && !rst;
+  assign grp_ev_group = grp_l1_unlock;
+  assign s_fence_done = state_fence && !rst;
+  assign s_amo_resp_valid = grp_l1_unlock && kind_amo;
   assign s_amo_resp_data = amo_old_value;
-  assign grp_amo_busy = kind_amo && !state_idle && !state_finish;
+  assign grp_amo_busy = kind_amo && state_busy;
 
   // state
   always @(posedge clk) begin
@@ -405,48 +553,71 @@ module hsb_grp #(
       case (state_reg)
         STATE_IDLE:
         if (sb_grp_valid) begin
-          state_reg <= sb_grp_kind == `HSB_ITEM_FENCE ? STATE_FINISH : STATE_RUN;
+          state_reg <= sb_grp_kind == `HSB_ITEM_FENCE ? STATE_FENCE : STATE_RUN;
           kind_reg  <= sb_grp_kind;
           head_reg  <= sb_grp_head;
           count_reg <= sb_grp_kind == `HSB_ITEM_FENCE ? 0 : sb_grp_count;
         end
         STATE_RUN: if (lines_ready) state_reg <= kind_amo ? STATE_COMPUTE : STATE_WRITE;
         STATE_COMPUTE: state_reg <= STATE_WRITE;
-        STATE_WRITE: if (port_more == 0) state_reg <= STATE_FINISH;
+        STATE_WRITE:
+        if (promote) begin
+          state_reg <= STATE_RUN;
+          kind_reg  <= `HSB_ITEM_GROUP;
+          head_reg  <= next_head_reg;
+          count_reg <= next_count_reg;
+        end else if (write_last) begin
+          state_reg <= STATE_IDLE;
+        end
         default: state_reg <= STATE_IDLE;
       endcase
     end
   end
 
-  // lines, ranks and amo operands of the item
+  // lines and amo operands of the item and of the next group
   always @(posedge clk) begin
     if (take_lines) begin
-      for (i = 0; i < GROUP_LINES; i = i + 1) begin
-        line_reg[i] <= take_line[i];
-      end
-      full_reg        <= take_full;
+      for (i = 0; i < GROUP_LINES; i = i + 1) line_reg[i] <= fetch_line[i];
+      full_reg        <= fetch_full;
       amo_op_reg      <= sb_grp_amo_op;
       amo_offset_reg  <= sb_grp_amo_offset[5:2];
       amo_word_reg    <= sb_grp_amo_size == 2'd2;
       amo_operand_reg <= sb_grp_amo_operand;
+    end else if (promote) begin
+      for (i = 0; i < GROUP_LINES; i = i + 1) line_reg[i] <= next_line_reg[i];
+      full_reg <= next_full_reg;
+    end
+    if (next_fetch) begin
+      for (i = 0; i < GROUP_LINES; i = i + 1) next_line_reg[i] <= fetch_line[i];
+      next_head_reg  <= sb_grp_next_head;
+      next_count_reg <= sb_grp_next_count;
+      next_full_reg  <= fetch_full;
     end
     for (i = 0; i < GROUP_LINES; i = i + 1) begin
       if (result_held[i]) way_reg[i] <= l1_grp_res_way;
     end
     if (merge && kind_amo) amo_old_reg <= l1_rdata[{amo_offset_reg[5:3], 6'd0}+:64];
-    if (state_reg == STATE_COMPUTE) amo_new_reg <= amo_new;
+    if (state_compute) amo_new_reg <= amo_new;
   end
 
   // per-slot progress
   always @(posedge clk) begin
-    if (rst || take || state_finish) begin
+    if (rst || start || write_last) begin
       locked_reg <= 0;
       issued_reg <= 0;
-      need_reg <= 0;
+      need_reg   <= 0;
       merged_reg <= 0;
-      probe_reg    <= (!rst && take && sb_grp_kind == `HSB_ITEM_GROUP && probe_first_reg) ?
-          take_member : NO_SLOTS;
-      prefetch_reg <= 0;
+      if (!rst && promote) begin
+        probe_reg    <= next_probe_new;
+        prefetch_reg <= next_prefetch_new;
+        pending_reg  <= next_pending_new;
+        txn_known_reg <= next_txn_known_new;
+      end else begin
+        probe_reg    <= (!rst && take_lines) ? fetch_member : NO_SLOTS;
+        prefetch_reg <= NO_SLOTS;
+        pending_reg  <= NO_SLOTS;
+        txn_known_reg <= NO_SLOTS;
+      end
     end else begin
       locked_reg <= locked_reg | result_held;
       issued_reg <= (issued_reg | accept_lock_mask) & ~(result_lock_done ? result_slot : NO_SLOTS);
@@ -454,12 +625,80 @@ module hsb_grp #(
       else if (load_lock)
         need_reg <= load_need ? need_reg | load_lock_mask : need_reg & ~load_lock_mask;
       if (merge) merged_reg <= merged_reg | (ONE_SLOT << merge_slot);
-      if (result_fail) probe_reg <= kind_amo ? 0 : member & ~locked_reg & ~result_slot;
+      if (result_fail)
+        probe_reg <= kind_amo ? 0 : member & ~locked_reg & ~result_slot & ~probe_busy;
       else
         probe_reg <= probe_reg & ~(load_probe ? ONE_SLOT << probe_slot : NO_SLOTS) & ~load_lock_mask;
       if (!state_run) prefetch_reg <= 0;
-      else prefetch_reg <= (prefetch_reg | prefetch_set) & ~prefetch_accept_mask & ~prefetch_stop;
+      else
+        prefetch_reg <= (prefetch_reg | not_owned) & ~prefetch_sent[GROUP_LINES-1:0] &
+            ~prefetch_stop & ~fill_match;
+      pending_reg   <= (pending_reg | prefetch_sent[GROUP_LINES-1:0]) & ~arrived & ~wait_clear;
+      txn_known_reg <= (txn_known_reg | request_match) & ~prefetch_sent[GROUP_LINES-1:0];
     end
+  end
+
+  // next-group bank
+  always @(posedge clk) begin
+    if (rst || write_last) begin
+      next_valid_reg     <= 1'b0;
+      next_probe_reg     <= NO_SLOTS;
+      next_prefetch_reg  <= NO_SLOTS;
+      next_pending_reg   <= NO_SLOTS;
+      next_txn_known_reg <= NO_SLOTS;
+    end else if (next_fetch) begin
+      next_valid_reg     <= 1'b1;
+      next_probe_reg     <= fetch_member;
+      next_prefetch_reg  <= NO_SLOTS;
+      next_pending_reg   <= NO_SLOTS;
+      next_txn_known_reg <= NO_SLOTS;
+    end else begin
+      next_probe_reg     <= next_probe_new;
+      next_prefetch_reg  <= next_prefetch_new;
+      next_pending_reg   <= next_pending_new;
+      next_txn_known_reg <= next_txn_known_new;
+    end
+  end
+
+  // transaction ids of the prefetches, moved to the head with the next group
+  always @(posedge clk) begin
+    for (i = 0; i < GROUP_LINES; i = i + 1) begin
+      if (promote) txn_reg[i] <= next_request_match[i] ? request_id_reg : next_txn_reg[i];
+      else if (request_match[i]) txn_reg[i] <= request_id_reg;
+      if (next_request_match[i]) next_txn_reg[i] <= request_id_reg;
+    end
+  end
+
+  // probe flight, fill sighting and prefetch wait
+  // a fill is matched a cycle after the pipeline took it, by which time every
+  // probe that missed it has reported, and its mshr still refuses a prefetch
+  wire pending_any = pending_reg != 0 || next_pending_reg != 0;
+  wire pending_event = prefetch_send || |(arrived & pending_reg) ||
+      |(next_arrived & next_pending_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flight_valid_reg <= 2'b00;
+      flight_next_reg  <= 2'b00;
+      fill_seen_reg    <= 1'b0;
+      wait_reg         <= 0;
+    end else begin
+      flight_valid_reg[0] <= probe_accept && !(write_last && !req_next_reg);
+      flight_valid_reg[1] <= flight_valid_reg[0] && !(write_last && !flight_next_reg[0]);
+      flight_next_reg[0] <= req_next_reg && !write_last;
+      flight_next_reg[1] <= flight_next_reg[0] && !write_last;
+      flight_slot_reg <= req_slot_reg;
+      fill_seen_reg <= mshr_l1_fill_valid && l1_mshr_fill_ready;
+      request_seen_reg    <= m_req_valid && m_req_ready &&
+          m_req_opcode == `HSB_REQ_READ_UNIQUE_PREFETCH;
+      nack_seen_reg <= m_rsp_valid && m_rsp_ready && m_rsp_opcode == `HSB_RSP_NACK;
+      if (!pending_any || pending_event || wait_over) wait_reg <= 0;
+      else wait_reg <= wait_reg + {{(WAIT_BITS - 1) {1'b0}}, 1'b1};
+    end
+    fill_line_reg    <= mshr_l1_fill_line;
+    request_line_reg <= m_req_line;
+    request_id_reg   <= m_req_id;
+    nack_id_reg      <= m_rsp_id;
   end
 
   // pipeline request
@@ -468,6 +707,7 @@ module hsb_grp #(
       req_valid_reg   <= 1'b0;
       req_op_reg      <= `HSB_GOP_PROBE;
       req_slot_reg    <= 0;
+      req_next_reg    <= 1'b0;
       req_need_reg    <= 1'b0;
       req_pass_reg    <= 1'b0;
       pass_reg        <= 1'b0;
@@ -476,45 +716,38 @@ module hsb_grp #(
       failed_reg      <= 1'b0;
       probe_lead_reg  <= 1'b0;
       probe_first_reg <= 1'b0;
-      probe_count_reg <= 0;
     end else begin
-      if (load_probe) begin
+      if (load_lock || load_probe || load_next_probe) begin
         req_valid_reg <= 1'b1;
-        req_op_reg    <= `HSB_GOP_PROBE;
-        req_slot_reg  <= probe_slot;
-        req_need_reg  <= 1'b0;
-        req_pass_reg  <= pass_reg;
-      end else if (load_lock) begin
-        req_valid_reg <= 1'b1;
-        req_op_reg    <= `HSB_GOP_LOCK;
-        req_slot_reg  <= pick_slot;
-        req_need_reg  <= load_need;
+        req_op_reg    <= load_lock ? `HSB_GOP_LOCK : `HSB_GOP_PROBE;
+        req_slot_reg  <= load_lock ? pick_slot : load_probe ? probe_slot : next_probe_slot;
+        req_next_reg  <= load_next_probe;
+        req_need_reg  <= load_lock && load_need;
         req_pass_reg  <= pass_reg;
       end else if (req_accept || lock_withdraw) begin
         req_valid_reg <= 1'b0;
+      end else if (promote) begin
+        req_next_reg <= 1'b0;
       end
 
       // failed lock flips the pass for every later lock
       if (result_fail) pass_reg <= ~pass_reg;
 
-      if (take) phase_reg <= 1'b0;
+      if (start) phase_reg <= 1'b0;
       else if (req_accept && req_op_reg == `HSB_GOP_LOCK) phase_reg <= 1'b1;
 
       // probe policy
-      if (take) begin
+      if (start) begin
         failed_reg     <= 1'b0;
-        probe_lead_reg <= probe_first_reg;
+        probe_lead_reg <= take ? probe_first_reg : failed_reg;
       end else if (result_fail) begin
         failed_reg <= 1'b1;
       end
-      if (state_finish && !kind_fence) probe_first_reg <= failed_reg;
+      if (write_last) probe_first_reg <= failed_reg;
 
       if (result_fail) hold_reg <= 1'b1;
       else if (!ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending)
         hold_reg <= 1'b0;
-
-      probe_count_reg <= probe_count_reg + {{(INFLIGHT_BITS - 1) {1'b0}}, probe_accept} -
-          {{(INFLIGHT_BITS - 1) {1'b0}}, result_probe};
     end
   end
 

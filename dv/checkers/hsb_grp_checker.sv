@@ -18,6 +18,9 @@ module hsb_grp_checker #(
     input logic [        $clog2(SB_ENTRIES)-1:0] sb_grp_head,
     input logic [     $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
     input logic [                EPOCH_BITS-1:0] sb_grp_epoch,
+    input logic                                  sb_grp_next_valid,
+    input logic [        $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
+    input logic [     $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
     input logic [                           5:0] sb_grp_amo_offset,
     input logic [                           1:0] sb_grp_amo_size,
     input logic [             SB_ENTRIES*42-1:0] sb_entry_line,
@@ -42,6 +45,9 @@ module hsb_grp_checker #(
     input logic [            BULK_PORTS*512-1:0] grp_l1_bw_data,
     input logic [                BULK_PORTS-1:0] l1_grp_bw_grant,
     input logic                                  grp_l1_unlock,
+    input logic                                  grp_mshr_pf_valid,
+    input logic [                          41:0] grp_mshr_pf_line,
+    input logic                                  mshr_grp_pf_ready,
     input logic                                  grp_mshr_ord_valid,
     input logic [                          41:0] grp_mshr_ord_line,
     input logic                                  grp_mshr_ord_upgrade,
@@ -69,6 +75,18 @@ module hsb_grp_checker #(
     logic [SB_IDX_BITS-1:0] entry;
     entry = SB_IDX_BITS'((int'(sb_grp_head) + slot) % SB_ENTRIES);
     return sb_entry_line[entry*42+:42];
+  endfunction
+
+  // a line of the sb item that starts at head and holds count lines
+  function automatic logic item_has_line(input logic [SB_IDX_BITS-1:0] head,
+                                         input logic [COUNT_BITS-1:0] count,
+                                         input logic [41:0] line);
+    logic [SB_IDX_BITS-1:0] entry;
+    item_has_line = 1'b0;
+    for (int slot = 0; slot < GROUP_LINES; slot++) begin
+      entry = SB_IDX_BITS'((int'(head) + slot) % SB_ENTRIES);
+      if (slot < int'(count) && sb_entry_line[entry*42+:42] == line) item_has_line = 1'b1;
+    end
   endfunction
 
   wire lock_req = grp_l1_valid && grp_l1_op == `HSB_GOP_LOCK;
@@ -300,6 +318,32 @@ module hsb_grp_checker #(
   a_lock_hold :
   assert property (@(posedge clk) disable iff (rst) lock_accept && !phase_started |-> !epoch_held);
 
+  // probes report two cycles after the pipeline takes them, which the sequencer
+  // relies on to tell head and next-group results apart
+  a_probe_result :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_l1_valid && l1_grp_ready && grp_l1_op == `HSB_GOP_PROBE |-> ##2 l1_grp_res_valid &&
+      (l1_grp_res_code == `HSB_GRES_OWNED || l1_grp_res_code == `HSB_GRES_NOT_OWNED));
+
+  // prefetches and probes only for lines of the head item or the next sealed group
+  a_prefetch_line :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_mshr_pf_valid && mshr_grp_pf_ready |-> sb_grp_valid &&
+      (item_has_line(
+      sb_grp_head, sb_grp_count, grp_mshr_pf_line
+  ) || sb_grp_next_valid && item_has_line(
+      sb_grp_next_head, sb_grp_next_count, grp_mshr_pf_line
+  )));
+
+  a_probe_line :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_l1_valid && grp_l1_op == `HSB_GOP_PROBE |-> sb_grp_valid &&
+      (item_has_line(
+      sb_grp_head, sb_grp_count, grp_l1_line
+  ) || sb_grp_next_valid && item_has_line(
+      sb_grp_next_head, sb_grp_next_count, grp_l1_line
+  )));
+
   // handshakes hold until taken, except a first lock withdrawn under the hold
   a_l1_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -352,6 +396,9 @@ bind hsb_grp hsb_grp_checker #(
     .sb_grp_head         (sb_grp_head),
     .sb_grp_count        (sb_grp_count),
     .sb_grp_epoch        (sb_grp_epoch),
+    .sb_grp_next_valid   (sb_grp_next_valid),
+    .sb_grp_next_head    (sb_grp_next_head),
+    .sb_grp_next_count   (sb_grp_next_count),
     .sb_grp_amo_offset   (sb_grp_amo_offset),
     .sb_grp_amo_size     (sb_grp_amo_size),
     .sb_entry_line       (sb_entry_line),
@@ -376,6 +423,9 @@ bind hsb_grp hsb_grp_checker #(
     .grp_l1_bw_data      (grp_l1_bw_data),
     .l1_grp_bw_grant     (l1_grp_bw_grant),
     .grp_l1_unlock       (grp_l1_unlock),
+    .grp_mshr_pf_valid   (grp_mshr_pf_valid),
+    .grp_mshr_pf_line    (grp_mshr_pf_line),
+    .mshr_grp_pf_ready   (mshr_grp_pf_ready),
     .grp_mshr_ord_valid  (grp_mshr_ord_valid),
     .grp_mshr_ord_line   (grp_mshr_ord_line),
     .grp_mshr_ord_upgrade(grp_mshr_ord_upgrade),

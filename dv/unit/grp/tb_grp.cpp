@@ -170,6 +170,9 @@ struct Settings {
   bool amo_corners = false;
   double change = 0.0;
   double raise = 0.0;
+  double drop = 0.0;
+  double foreign_fill = 0.05;
+  double min_prefetched = 0.0;
 };
 
 struct PoolLine {
@@ -179,6 +182,7 @@ struct PoolLine {
   Bytes data{};
   bool locked = false;
   bool ordered = false;
+  uint64_t owned_since = 0;
 };
 
 struct Entry {
@@ -192,6 +196,9 @@ struct Item {
   int count = 0;
   int head = 0;
   int epoch = 0;
+  uint64_t serial = 0;
+  int fails = 0;
+  std::vector<int> prefetch_generation;
   std::vector<int> pool_index;
   std::vector<Entry> original;
   int amo_op = 0;
@@ -271,7 +278,15 @@ class Bench {
   bool head_seen_ = false;
   std::map<uint64_t, Result> results_;
   std::map<uint64_t, ReadData> read_data_;
-  std::multimap<uint64_t, int> prefetches_;
+  // prefetches as mshr transactions: request, then a fill or a nack
+  struct Prefetch {
+    int pool;
+    int id;
+  };
+  std::deque<Prefetch> requests_;
+  std::multimap<uint64_t, Prefetch> prefetches_;
+  std::deque<int> nacks_;
+  int next_id_ = 0;
   bool squash_ = false;
   int squash_pass_ = 0;
   bool ordered_busy_ = false;
@@ -293,6 +308,17 @@ class Bench {
   int stat_held_items_ = 0;
   int stat_hold_on_lock_ = 0;
   bool head_counted_ = false;
+
+  // prefetches and fills
+  uint64_t serial_ = 0;
+  std::deque<uint64_t> fills_;
+  int stat_prefetch_head_ = 0;
+  int stat_prefetch_next_ = 0;
+  int stat_prefetch_held_ = 0;
+  int stat_nacks_ = 0;
+  int stat_drops_ = 0;
+  int stat_locked_first_ = 0;
+  int stat_arrived_ = 0;
 
   int stat_locks_ = 0;
   int stat_fails_ = 0;
@@ -319,6 +345,9 @@ void Bench::reset_models() {
   results_.clear();
   read_data_.clear();
   prefetches_.clear();
+  requests_.clear();
+  nacks_.clear();
+  fills_.clear();
   squash_ = false;
   ordered_busy_ = false;
   fill_pending_ = false;
@@ -344,6 +373,7 @@ Item Bench::make_item() {
   if (item.kind == ITEM_FENCE) return item;
   if (item.kind == ITEM_AMO) {
     item.count = 1;
+    item.prefetch_generation.assign(1, -1);
     item.pool_index.push_back(below(int(pool_.size())));
     item.amo_op = below(9);
     item.amo_size = chance() < 0.5 ? 2 : 3;
@@ -367,6 +397,7 @@ Item Bench::make_item() {
     if (!clash) item.pool_index.push_back(index);
   }
   item.count = int(item.pool_index.size());
+  item.prefetch_generation.assign(item.count, -1);
   for (int index : item.pool_index) {
     Entry entry;
     entry.line = pool_[index].line;
@@ -390,6 +421,7 @@ void Bench::fill_sb() {
     if (sb_used_ + item.count > SB_ENTRIES) return;
     item.head = (sb_head_ + sb_used_) % SB_ENTRIES;
     item.epoch = epoch_;
+    item.serial = ++serial_;
     for (int s = 0; s < item.count; s++) entries_[(item.head + s) % SB_ENTRIES] = item.original[s];
     sb_used_ += item.count;
     items_.push_back(item);
@@ -406,6 +438,7 @@ void Bench::refill() {
     Item item = corner_items_[corner_next_++];
     item.head = (sb_head_ + sb_used_) % SB_ENTRIES;
     item.epoch = epoch_;
+    item.serial = ++serial_;
     entries_[item.head] = item.original[0];
     sb_used_ += 1;
     items_.push_back(item);
@@ -466,9 +499,11 @@ void Bench::start_fill() {
   for (int s = 0; s < item.count; s++)
     if (rank_of(pool_line(item, s).line) < rank_of(line.line) && !slots_[s].held)
       error("install below a rank that is not held");
+  if (line.state != ST_E) line.owned_since = cycle_;
   line.state = ST_E;
   line.locked = true;
   line.ordered = false;
+  fills_.push_front(line.line);
   slot.held = true;
   slot.lock_data = line.data;
   slot.lock_data_valid = true;
@@ -519,11 +554,66 @@ void Bench::drive() {
   if (!in_reset_) {
     background();
     for (auto it = prefetches_.begin(); it != prefetches_.end() && it->first <= cycle_;) {
-      PoolLine& line = pool_[it->second];
-      if (!line.locked && !line.ordered && chance() >= settings_.nack) line.state = ST_E;
+      PoolLine& line = pool_[it->second.pool];
+      if (!line.locked && !line.ordered && chance() >= settings_.nack) {
+        if (line.state != ST_E) line.owned_since = cycle_;
+        line.state = ST_E;
+        fills_.push_back(line.line);
+        stat_arrived_++;
+      } else {
+        nacks_.push_back(it->second.id);
+        stat_nacks_++;
+      }
       it = prefetches_.erase(it);
     }
     if (fill_pending_ && cycle_ >= fill_cycle_ && !items_.empty()) start_fill();
+  }
+
+  // one fill a cycle into the pipeline, sometimes of a line outside the pool
+  top_->mshr_l1_fill_valid = 0;
+  top_->l1_mshr_fill_ready = !in_reset_ && chance() < 0.9;
+  top_->mshr_l1_fill_line = random_() & ((1ull << 42) - 1);
+  if (!in_reset_ && !fills_.empty()) {
+    top_->mshr_l1_fill_valid = 1;
+    top_->l1_mshr_fill_ready = 1;
+    top_->mshr_l1_fill_line = fills_.front();
+    for (auto& line : pool_)
+      if (line.line == fills_.front()) line.owned_since = cycle_;
+    fills_.pop_front();
+  } else if (!in_reset_ && chance() < settings_.foreign_fill) {
+    top_->mshr_l1_fill_valid = 1;
+  }
+
+  // l2 requests and dataless responses, with other traffic between the prefetches
+  top_->m_req_valid = 0;
+  top_->m_req_ready = !in_reset_ && chance() < 0.8;
+  top_->m_req_opcode = below(3);
+  top_->m_req_id = below(64);
+  top_->m_req_line = pool_[below(int(pool_.size()))].line;
+  if (!in_reset_ && !requests_.empty()) {
+    const Prefetch request = requests_.front();
+    requests_.pop_front();
+    top_->m_req_valid = 1;
+    top_->m_req_ready = 1;
+    top_->m_req_opcode = 3;
+    top_->m_req_id = request.id;
+    top_->m_req_line = pool_[request.pool].line;
+    prefetches_.emplace(cycle_ + 1 + below(settings_.prefetch_delay), request);
+  } else if (!in_reset_ && chance() < 0.05) {
+    top_->m_req_valid = 1;
+  }
+  top_->m_rsp_valid = 0;
+  top_->m_rsp_ready = !in_reset_ && chance() < 0.8;
+  top_->m_rsp_opcode = chance() < 0.5 ? 0 : 2;
+  top_->m_rsp_id = below(64);
+  if (!in_reset_ && !nacks_.empty()) {
+    top_->m_rsp_valid = 1;
+    top_->m_rsp_ready = 1;
+    top_->m_rsp_opcode = 1;
+    top_->m_rsp_id = nacks_.front();
+    nacks_.pop_front();
+  } else if (!in_reset_ && chance() < 0.05) {
+    top_->m_rsp_valid = 1;
   }
 
   // sb head item and entries
@@ -559,6 +649,8 @@ void Bench::drive() {
   top_->l1_grp_res_valid = result != results_.end();
   if (result != results_.end()) {
     top_->l1_grp_res_code = result->second.code;
+    if ((result->second.code == RES_FAIL_S || result->second.code == RES_FAIL_I) && !items_.empty())
+      items_.front().fails++;
     top_->l1_grp_res_slot = result->second.slot;
     top_->l1_grp_res_way = result->second.way;
     top_->l1_grp_res_pass = result->second.pass;
@@ -617,6 +709,21 @@ void Bench::drive() {
 }
 
 void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, int pass) {
+  // a probe may be for the head item or for the next sealed group
+  if (op == GOP_PROBE) {
+    const PoolLine* probed = nullptr;
+    for (size_t n = 0; n < std::min<size_t>(2, items_.size()) && !probed; n++) {
+      const Item& item = items_[n];
+      if (item.kind == ITEM_FENCE || (n == 1 && item.kind != ITEM_GROUP) || slot >= item.count) continue;
+      if (pool_line(item, slot).line == line_address) probed = &pool_line(item, slot);
+    }
+    if (!probed) {
+      error("probe of a line outside the head and next items");
+      return;
+    }
+    results_[cycle_ + 2] = Result{probed->state == ST_E ? RES_OWNED : RES_NOT_OWNED, slot, probed->way, pass};
+    return;
+  }
   if (items_.empty() || items_.front().kind == ITEM_FENCE || slot >= items_.front().count) {
     error("pipeline request without a group slot");
     return;
@@ -624,10 +731,6 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
   Item& item = items_.front();
   PoolLine& line = pool_line(item, slot);
   if (line.line != line_address) error("request line is not the slot's line");
-  if (op == GOP_PROBE) {
-    results_[cycle_ + 2] = Result{line.state == ST_E ? RES_OWNED : RES_NOT_OWNED, slot, line.way, pass};
-    return;
-  }
   if (op != GOP_LOCK) {
     error("unknown pipeline op");
     return;
@@ -654,6 +757,7 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
       error("lock requested before a lower rank is held");
 
   if (line.state == ST_E) {
+    if (item.prefetch_generation[slot] >= 0) stat_locked_first_++;
     line.locked = true;
     slots_[slot].held = true;
     slots_[slot].need = need;
@@ -691,16 +795,43 @@ void Bench::observe() {
 
   // prefetch
   if (top_->grp_mshr_pf_valid && top_->mshr_grp_pf_ready) {
+    // the head item or the next sealed group, which may hold the same line; a
+    // line is prefetched once for each item until a failed lock, and never once
+    // its lock is held or asked for on the reserved mshr
     int found = -1;
-    if (!items_.empty())
-      for (int s = 0; s < items_.front().count; s++)
-        if (pool_line(items_.front(), s).line == top_->grp_mshr_pf_line) found = s;
+    size_t owner = 0;
+    std::string refusal = "prefetch of a line outside the head and next items";
+    for (size_t n = 0; n < std::min<size_t>(2, items_.size()) && found < 0; n++) {
+      const Item& item = items_[n];
+      if (item.kind == ITEM_FENCE || (n == 1 && item.kind != ITEM_GROUP)) continue;
+      for (int s = 0; s < item.count && found < 0; s++) {
+        if (pool_line(item, s).line != top_->grp_mshr_pf_line) continue;
+        if (item.prefetch_generation[s] == item.fails) {
+          refusal = "prefetch repeated without a failed lock in between";
+        } else if (n == 0 && slots_[s].held) {
+          refusal = "prefetch of a held line";
+        } else if (n == 0 && ordered_busy_ && ordered_slot_ == s) {
+          refusal = "prefetch of the line of the ordered request";
+        } else {
+          found = s;
+          owner = n;
+        }
+      }
+    }
     if (found < 0) {
-      error("prefetch of a line outside the group");
+      error(refusal);
     } else {
-      if (slots_[found].held) error("prefetch of a held line");
-      if (ordered_busy_ && ordered_slot_ == found) error("prefetch of the line of the ordered request");
-      prefetches_.emplace(cycle_ + 1 + below(settings_.prefetch_delay), items_.front().pool_index[found]);
+      Item& item = items_[owner];
+      PoolLine& line = pool_line(item, found);
+      // a fill seen in the last two cycles may not have reached the sequencer yet
+      if (line.state == ST_E && cycle_ > line.owned_since + 2) error("prefetch of an owned line");
+      item.prefetch_generation[found] = item.fails;
+      (owner == 0 ? stat_prefetch_head_ : stat_prefetch_next_)++;
+      if (hold_ && item.epoch == epoch_) stat_prefetch_held_++;
+      if (chance() < settings_.drop)
+        stat_drops_++;
+      else
+        requests_.push_back(Prefetch{item.pool_index[found], next_id_++ % 15});
     }
   }
 
@@ -772,6 +903,8 @@ void Bench::observe() {
   }
 
   // completion
+  if (top_->grp_amo_busy && (items_.empty() || items_.front().kind != ITEM_AMO))
+    error("amo busy without an amo item");
   if (top_->grp_l1_unlock && !top_->grp_sb_done) error("unlock without done");
   if (top_->s_fence_done && !top_->grp_sb_done) error("fence done without done");
   if (top_->s_amo_resp_valid && !top_->grp_sb_done) error("amo response without done");
@@ -814,8 +947,6 @@ void Bench::observe() {
   } else if (top_->s_fence_done || top_->s_amo_resp_valid || top_->grp_ev_group) {
     error("completion pulse without done");
   }
-  if (top_->grp_amo_busy && (items_.empty() || items_.front().kind != ITEM_AMO))
-    error("amo busy without an amo item");
 }
 
 void Bench::tick() {
@@ -833,6 +964,8 @@ bool Bench::run(const Settings& settings) {
   generated_ = completed_ = 0;
   stat_locks_ = stat_fails_ = stat_squashes_ = stat_lines_ = stat_resets_ = 0;
   stat_changes_ = stat_held_items_ = stat_hold_on_lock_ = 0;
+  stat_prefetch_head_ = stat_prefetch_next_ = stat_prefetch_held_ = 0;
+  stat_nacks_ = stat_drops_ = stat_locked_first_ = stat_arrived_ = 0;
   epoch_ = 0;
   hold_ = false;
   first_lock_waiting_ = false;
@@ -881,6 +1014,7 @@ bool Bench::run(const Settings& settings) {
             Item item;
             item.kind = ITEM_AMO;
             item.count = 1;
+            item.prefetch_generation.assign(1, -1);
             item.pool_index.push_back(below(int(pool_.size())));
             item.amo_op = op;
             item.amo_size = size;
@@ -932,6 +1066,11 @@ bool Bench::run(const Settings& settings) {
     if (items_.empty() && generated_ >= settings_.items) break;
   }
 
+  if (settings.change > 0 && stat_prefetch_held_ == 0) error("no prefetch of a held item went out");
+  if (settings.min_prefetched > 0 && stat_prefetch_next_ == 0) error("no prefetch for a next group went out");
+  if (stat_locked_first_ < settings.min_prefetched * stat_lines_)
+    error("only " + std::to_string(stat_locked_first_) + " of " + std::to_string(stat_lines_) +
+          " lines locked at the first try after their prefetch");
   const uint64_t assertion_errors = context_->errorCount() - errors_before;
   const bool pass = errors_ == 0 && assertion_errors == 0;
   std::printf("%s %-22s sb=%d groups_of=%d: %d items, %d lines, %d locks, %d failed locks, %d squashed, %d resets, "
@@ -939,9 +1078,14 @@ bool Bench::run(const Settings& settings) {
               pass ? "PASS" : "FAIL", settings.name.c_str(), SB_ENTRIES, GROUP_LINES, completed_, stat_lines_,
               stat_locks_, stat_fails_, stat_squashes_, stat_resets_, (unsigned long long)(cycle_ - start),
               assertion_errors ? " (assertion failures)" : "");
+  std::printf("     %-22s prefetches %d head, %d next, %d nacked, %d dropped, %d arrived; %d lines locked after "
+              "their prefetch\n",
+              "", stat_prefetch_head_, stat_prefetch_next_, stat_nacks_, stat_drops_, stat_arrived_, stat_locked_first_);
   if (settings.change > 0 || settings.raise > 0)
     std::printf("     %-22s %d holds, %d items held at the head, %d holds raised on a waiting first lock\n", "",
                 stat_changes_, stat_held_items_, stat_hold_on_lock_);
+  if (settings.change > 0 || settings.raise > 0)
+    std::printf("     %-22s %d prefetches of held items\n", "", stat_prefetch_held_);
   return pass;
 }
 
@@ -1064,6 +1208,32 @@ int main(int argc, char** argv) {
   hold.raise = 0.02;
   hold.items = 800;
   tests.push_back(hold);
+
+  Settings cold = base;
+  cold.name = "prefetch_cold";
+  cold.seed = 22;
+  cold.owned = 0.0;
+  cold.shared = 0.1;
+  cold.pool = 400;
+  cold.snoop = 0.5;
+  cold.nack = 0.0;
+  cold.prefetch_ready = 1.0;
+  cold.l1_ready = 0.9;
+  cold.park_empty = 1.0;
+  cold.prefetch_delay = 40;
+  cold.items = 400;
+  cold.min_prefetched = 0.6;
+  tests.push_back(cold);
+
+  Settings nacked = base;
+  nacked.name = "prefetch_nacked";
+  nacked.seed = 23;
+  nacked.owned = 0.0;
+  nacked.nack = 1.0;
+  nacked.drop = 0.3;
+  nacked.prefetch_ready = 1.0;
+  nacked.items = 300;
+  tests.push_back(nacked);
 
   // +seed=N moves every test to another fixed seed
   uint32_t seed_offset = 0;
