@@ -371,8 +371,8 @@ module hsb_grp #(
   // again on the reserved mshr
   // after a failed lock the next item probes every line before its first lock,
   // so that its missing lines are prefetched together
-  // the hold is checked again at the output, because a first lock loaded in the
-  // cycle before the hold rises would otherwise still go out, and is withdrawn
+  // a first lock already loaded when the hold rises is withdrawn at the output,
+  // because it would otherwise reach the pipeline in that cycle
   wire epoch_hold = cfg_lock_hold && sb_grp_epoch == cfg_epoch;
   wire first_lock = req_lock_pending && !phase_reg;
   wire lock_withdraw = first_lock && epoch_hold;
