@@ -59,12 +59,12 @@
 /* watermark, the whole register, 1 to the number of sb entries */
 #define HSB_WATERMARK_RESET(sb_entries) ((sb_entries) * 3u / 4u)
 
-/* way enable, writes are refused in this release */
+/* way enable, a write starts a change */
 #define HSB_WAY_ENABLE_SHIFT 0
 #define HSB_WAY_ENABLE_MASK  0x000000FFu
 #define HSB_WAY_ENABLE_RESET 0x000000FFu
 
-/* rank cap, written only in narrow mode */
+/* rank cap, a write starts a change */
 #define HSB_RANK_CAP_SHIFT       0
 #define HSB_RANK_CAP_MASK        0x0000000Fu
 #define HSB_RANK_CAP_MIN         4u
