@@ -101,31 +101,52 @@ mutants:
 RUMUR := rumur --threads 2 --pack-state off --deadlock-detection stuck
 MODEL_DIR = $(BUILD)/model
 
-# each model build: source, then the c file, then the checker
+# one configuration: the model with its constants edited, then the checker
 define model_build
+	sed $(3) dv/model/$(2) > $(MODEL_DIR)/$(1).m
 	$(RUMUR) $(MODEL_DIR)/$(1).m -o $(MODEL_DIR)/$(1).c
 	cc -O2 -mcx16 -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c -lpthread
 endef
 
+define model_pass
+	$(call model_build,$(1),$(2),$(3))
+	$(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	grep -q "No error found" $(MODEL_DIR)/$(1).log
+endef
+
+# a counterexample run passes when the checker stops with the expected message
+define model_fail
+	$(call model_build,$(1),$(2),$(3))
+	! $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	grep -q "$(4)" $(MODEL_DIR)/$(1).log
+endef
+
+DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 4;/  LINES: 5;/' \
+	-e 's/^  FILTER_WAYS: 2;/  FILTER_WAYS: 3;/' -e 's/^  BUDGET: 1;/  BUDGET: 2;/' \
+	-e 's/^  LOAD_LINES: 1;/  LOAD_LINES: 5;/' -e 's/^  GROUPS: true;/  GROUPS: false;/' \
+	-e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
+WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
+	-e 's/^  GROUPS: true;/  GROUPS: false;/'
+NO_LIVENESS := -e '/^liveness/,$$d'
+
 model:
 	@mkdir -p $(MODEL_DIR)
-	cp dv/model/hsb_protocol.m $(MODEL_DIR)/protocol.m
-	$(call model_build,protocol)
-	$(MODEL_DIR)/protocol
-	sed -e 's/^  CORES: 3;/  CORES: 2;/' \
-		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/' \
-		dv/model/hsb_protocol.m > $(MODEL_DIR)/protocol_cap.m
-	$(call model_build,protocol_cap)
-	! $(MODEL_DIR)/protocol_cap > $(MODEL_DIR)/protocol_cap.log
-	grep -q deadlock $(MODEL_DIR)/protocol_cap.log
-	sed '/^liveness/,$$d' dv/model/hsb_maint.m > $(MODEL_DIR)/maint.m
-	$(call model_build,maint)
-	$(MODEL_DIR)/maint
-	sed -e 's/^  FILL_TAKES_TWO_SLOTS: true;/  FILL_TAKES_TWO_SLOTS: false;/' \
-		-e '/^liveness/,$$d' dv/model/hsb_maint.m > $(MODEL_DIR)/maint_slot.m
-	$(call model_build,maint_slot)
-	! $(MODEL_DIR)/maint_slot > $(MODEL_DIR)/maint_slot.log
-	grep -q "op acts on a stale tag" $(MODEL_DIR)/maint_slot.log
+	$(call model_pass,protocol,hsb_protocol.m,-e '')
+	$(call model_pass,protocol_race,hsb_protocol.m,-e 's/^  CORES: 3;/  CORES: 2;/' \
+		-e 's/^  LOCK_WAITS_FOR_LINE: true;/  LOCK_WAITS_FOR_LINE: false;/')
+	$(call model_pass,protocol_dirty,hsb_protocol.m,$(DIRTY_START))
+	$(call model_fail,protocol_dirty_old,hsb_protocol.m,$(DIRTY_START) \
+		-e 's/^  FILL_WAITS_FOR_BUFFER: false;/  FILL_WAITS_FOR_BUFFER: true;/',deadlock)
+	$(call model_fail,protocol_cap,hsb_protocol.m,-e 's/^  CORES: 3;/  CORES: 2;/' \
+		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/',deadlock)
+	$(call model_pass,maint,hsb_maint.m,-e '')
+	$(call model_pass,maint_latency,hsb_maint.m,-e 's/^  SNOOPS: 2;/  SNOOPS: 0;/' \
+		-e 's/^  CHECK_SNOOP_BOUND: false;/  CHECK_SNOOP_BOUND: true;/' $(NO_LIVENESS))
+	$(call model_pass,maint_walk,hsb_maint.m,$(WALK_START))
+	$(call model_fail,maint_walk_old,hsb_maint.m,$(WALK_START) \
+		-e 's/^  WALK_WAITS_IN_PIPELINE: false;/  WALK_WAITS_IN_PIPELINE: true;/',liveness property)
+	$(call model_fail,maint_slot,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  FILL_TAKES_TWO_SLOTS: true;/  FILL_TAKES_TWO_SLOTS: false;/',op acts on a stale tag)
 
 clean:
 	rm -rf $(BUILD)

@@ -5,10 +5,18 @@ const
   QUEUE: 3;
   SNOOP_BOUND: 12;
   BUDGET: 1;
+  SNOOPS: 2;
+  GROUP_CHOICES: 3;
+  WALK_WAY: WAYS-1;
+  GROUPS: true;
+  WALK: true;
+  DIRTY_START: false;
 
   -- configuration switches
   FILL_TAKES_TWO_SLOTS: true;
   PARK_SEES_UNLOCK: true;
+  WALK_WAITS_IN_PIPELINE: false;
+  CHECK_SNOOP_BOUND: false;
 
 type
   line_t: 0..LINES-1;
@@ -19,17 +27,21 @@ type
   age_t: 0..SNOOP_BOUND+1;
   index_t: 0..2;
   buffer_t: 0..1;
+  core_in_t: 0..4+LINES;
+  input_t: 0..8+LINES;
 
   mesi_t: enum { ST_I, ST_S, ST_E, ST_M };
   presence_t: enum { PR_NONE, PR_SHARED, PR_OWNER };
   snoop_t: enum { SN_SHARED, SN_UNIQUE, SN_PREFETCH };
-  op_t: enum { OP_NONE, OP_SNOOP, OP_FILL, OP_LOCK };
+  op_t: enum { OP_NONE, OP_SNOOP, OP_FILL, OP_LOCK, OP_WALK };
   result_t: enum { RS_NONE, RS_ANSWER, RS_ANSWER_DATA, RS_ANSWER_BUFFER, RS_PARK, RS_NACK,
-                   RS_FILLED, RS_NOT_ALLOCATED, RS_LOCKED, RS_FAIL_S, RS_FAIL_I, RS_SQUASHED };
+                   RS_FILLED, RS_NOT_ALLOCATED, RS_LOCKED, RS_FAIL_S, RS_FAIL_I, RS_SQUASHED,
+                   RS_WALKED };
   mshr_state_t: enum { MS_IDLE, MS_SENT, MS_GRANTED, MS_ISSUED };
   request_t: enum { RQ_READ_SHARED, RQ_PREFETCH, RQ_READ_UNIQUE, RQ_UPGRADE };
   phase_t: enum { GP_IDLE, GP_PREPARE, GP_LOCK, GP_DRAIN, GP_ORDER, GP_WAIT, GP_WRITE, GP_UNLOCK };
   buffer_state_t: enum { WB_IDLE, WB_RESERVED, WB_FULL };
+  walk_t: enum { WK_IDLE, WK_PENDING, WK_ISSUED, WK_DONE };
 
   way_rec: record
     tag: line_t;
@@ -49,8 +61,9 @@ type
     snoop: snoop_t;
     replay: boolean;
     slot: slot_t;
-    age: age_t;
+    tracked: boolean;
     reserved: boolean;
+    has_buffer: boolean;
     grant: mesi_t;
     dataless: boolean;
     pass: boolean;
@@ -65,7 +78,7 @@ type
   queue_rec: record
     line: line_t;
     snoop: snoop_t;
-    age: age_t;
+    tracked: boolean;
   end;
 
   park_rec: record
@@ -110,18 +123,22 @@ var
   replay_passed: boolean;
   accepted: array [0..2] of boolean;
   unlock_last: boolean;
+  tracking: boolean;
+  tracked_age: age_t;
 
   mshr: mshr_rec;
   reserved: mshr_rec;
   buffers: array [buffer_t] of buffer_rec;
 
   budget: 0..BUDGET;
+  snoops_left: 0..SNOOPS;
   phase: phase_t;
   group: array [0..1] of line_t;
   issue: index_t;
   held: index_t;
   pass: boolean;
   outstanding: index_t;
+  walk: walk_t;
 
   presence: array [line_t] of presence_t;
   snooping: array [line_t] of boolean;
@@ -184,12 +201,26 @@ begin
   for i: 0..2 do
     if accepted[i] then count := count + 1; end;
   end;
-  return !snooping[line] & !acking[line] & count < 3 & queued < QUEUE;
+  return !snooping[line] & !acking[line] & count < 3 & queued < QUEUE
+       & (SNOOPS = 0 | snoops_left > 0);
+end;
+
+function way_enabled(w: way_t): boolean;
+begin
+  return walk = WK_IDLE | w != WALK_WAY;
 end;
 
 function victim_ok(w: way_t; buffer_free: boolean): boolean;
 begin
-  return !ways[w].locked & !ways[w].pinned & (ways[w].state != ST_M | buffer_free);
+  return way_enabled(w) & !ways[w].locked & !ways[w].pinned
+       & (ways[w].state != ST_M | buffer_free);
+end;
+
+-- a walk step without its buffer stalls in M1 on a dirty line
+function walk_stalls(): boolean;
+begin
+  return m1.kind = OP_WALK & !m1.has_buffer & ways[WALK_WAY].state = ST_M
+       & buffers[0].state != WB_IDLE;
 end;
 
 function choose_victim(buffer_free: boolean): 0..WAYS;
@@ -233,8 +264,10 @@ begin
     end;
   end;
   hit := WAYS;
-  for w: way_t do
-    if holds(w, op.line) then hit := w; end;
+  if op.kind != OP_WALK then
+    for w: way_t do
+      if holds(w, op.line) then hit := w; end;
+    end;
   end;
 
   switch op.kind
@@ -267,6 +300,23 @@ begin
       end;
     end;
 
+  case OP_WALK:
+    assert !ways[WALK_WAY].locked & !ways[WALK_WAY].pinned "walk meets a locked or pinned way";
+    op.way := WALK_WAY;
+    op.victim_dirty := false;
+    if ways[WALK_WAY].state = ST_M then
+      assert buffers[0].state = WB_IDLE | (op.has_buffer & buffers[0].state = WB_RESERVED)
+        "walk step has no write-back buffer";
+      op.victim_dirty := true;
+      op.victim := ways[WALK_WAY].tag;
+      buffers[0].state := WB_FULL;
+      buffers[0].line := ways[WALK_WAY].tag;
+      buffers[0].taken := false;
+      buffers[0].data := false;
+    end;
+    clear_way(WALK_WAY);
+    op.result := RS_WALKED;
+
   case OP_FILL:
     if op.reserved then
       b := 1;
@@ -291,7 +341,7 @@ begin
         "fill for a line already held";
       victim := hit;
     else
-      victim := choose_victim(buffers[b].state = WB_RESERVED);
+      victim := choose_victim(op.has_buffer);
       if victim != WAYS & ways[victim].state != ST_I then
         assert !ways[victim].locked "locked line evicted";
         if ways[victim].state = ST_M then
@@ -363,6 +413,15 @@ begin
     error "data bank used by two stages";
   end;
 
+  -- the tracked snoop has its result now
+  if op.kind = OP_SNOOP & !op.replay & op.tracked then
+    if CHECK_SNOOP_BOUND & tracked_age + 1 > SNOOP_BOUND then
+      error "snoop to an unlocked line answered late";
+    end;
+    tracking := false;
+    undefine tracked_age;
+  end;
+
   switch op.kind
   case OP_SNOOP:
     switch op.result
@@ -392,9 +451,6 @@ begin
         end;
       end;
       if !op.replay then
-        if op.age + 1 > SNOOP_BOUND then
-          error "snoop to an unlocked line answered late";
-        end;
       else
         undefine parked[op.slot];
         parked[op.slot].valid := false;
@@ -435,7 +491,7 @@ begin
         issue := held;
       end;
     else
-      if !op.victim_dirty & buffers[0].state = WB_RESERVED then
+      if op.has_buffer & !op.victim_dirty then
         buffers[0].state := WB_IDLE;
       end;
       undefine mshr;
@@ -474,6 +530,16 @@ begin
       assert phase = GP_DRAIN "lock squashed without a failure";
     else
     end;
+
+  case OP_WALK:
+    if op.victim_dirty then
+      if data[op.way].line != op.victim | data[op.way].version != version[op.victim] then
+        error "walk reads stale data";
+      end;
+    elsif op.has_buffer then
+      buffers[0].state := WB_IDLE;
+    end;
+    walk := WK_DONE;
   else
   end;
 end;
@@ -503,6 +569,8 @@ begin
   replay_passed := false;
   for i: 0..2 do accepted[i] := false; end;
   unlock_last := false;
+  tracking := false;
+  undefine tracked_age;
   undefine mshr;
   mshr.state := MS_IDLE;
   undefine reserved;
@@ -512,44 +580,104 @@ begin
     buffers[b].state := WB_IDLE;
   end;
   budget := BUDGET;
+  snoops_left := SNOOPS;
   phase := GP_IDLE;
   undefine group;
   undefine issue;
   undefine held;
   pass := false;
   outstanding := 0;
+  walk := WK_IDLE;
   for l: line_t do
     presence[l] := PR_NONE;
     snooping[l] := false;
     acking[l] := false;
     version[l] := false;
   end;
+  -- both ways dirty, as a finished group leaves them
+  if DIRTY_START then
+    for w: way_t do
+      ways[w].tag := w;
+      ways[w].state := ST_M;
+      data[w].line := w;
+      data[w].version := false;
+      presence[w] := PR_OWNER;
+    end;
+  end;
+end;
+
+-- one input a cycle from the home or the core side
+function home_part(input: input_t): 0..4;
+begin
+  if input <= 4 then return input; else return 0; end;
+end;
+
+function core_part(input: input_t): core_in_t;
+begin
+  if input <= 4 then return 0; else return input - 4; end;
+end;
+
+-- inputs that can change the cycle; the others repeat the idle input
+function input_useful(home_in: 0..4; core_in: core_in_t): boolean;
+var idle: boolean;
+begin
+  idle := (phase = GP_IDLE | phase = GP_UNLOCK) & walk != WK_PENDING & walk != WK_ISSUED;
+  switch home_in
+  case 1, 2:
+    if mshr.state != MS_SENT then return false; end;
+  case 3:
+    if reserved.state != MS_SENT then return false; end;
+  case 4:
+    if !exists b: buffer_t do buffers[b].state = WB_FULL end then return false; end;
+  else
+  end;
+  if core_in = 0 then
+    return true;
+  elsif core_in <= 3 then
+    return phase = GP_PREPARE
+         | (GROUPS & core_in <= GROUP_CHOICES & idle & budget > 0 & walk = WK_IDLE);
+  elsif core_in < 4 + LINES then
+    return (phase = GP_IDLE | phase = GP_UNLOCK) & budget > 0
+         & (mshr.state = MS_IDLE | mshr.state = MS_ISSUED);
+  else
+    return WALK & walk = WK_IDLE & (phase = GP_IDLE | phase = GP_UNLOCK);
+  end;
 end;
 
 -- one clock cycle: environment inputs are the ruleset parameters
 
+-- one snoop at a time carries an age, and any accepted snoop may be the one
 ruleset snoop_in: 0..LINES*3 do
-ruleset home_in: 0..4 do
-ruleset group_in: 0..3 do
+ruleset track: 0..1 do
+ruleset input: input_t do
   rule "cycle"
-    snoop_legal(snoop_in)
+    snoop_legal(snoop_in) & (track = 1 -> CHECK_SNOOP_BOUND & snoop_in > 0 & !tracking)
+    & input_useful(home_part(input), core_part(input))
   ==>
-  var next0: op_rec;
+  var home_in: 0..4;
+      core_in: core_in_t;
+      next0: op_rec;
       entered_fill: boolean;
       slot: 0..SLOTS;
-      accept: boolean;
       line: line_t;
       unlock_now: boolean;
+      stall: boolean;
   begin
+    home_in := home_part(input);
+    core_in := core_part(input);
+
+    -- a stalled walk step holds M1, and nothing enters behind it
+    stall := walk_stalls();
+
     -- M0 arbitration, tags read at the start of the cycle
     clear_op(next0);
     entered_fill := false;
-    if !fill_bubble then
+    if !fill_bubble & !stall then
       if queued > 0 & !(replay_ready() & !replay_passed) then
         next0.kind := OP_SNOOP;
         next0.line := queue[0].line;
         next0.snoop := queue[0].snoop;
-        next0.age := queue[0].age;
+        next0.tracked := queue[0].tracked;
         next0.replay := false;
         for q: queue_t do
           if q < QUEUE - 1 then
@@ -574,21 +702,32 @@ ruleset group_in: 0..3 do
       elsif reserved.state = MS_GRANTED then
         next0.kind := OP_FILL;
         next0.reserved := true;
+        next0.has_buffer := true;
         next0.line := reserved.line;
         next0.grant := ST_E;
         next0.dataless := reserved.dataless;
         reserved.state := MS_ISSUED;
         entered_fill := true;
-      elsif mshr.state = MS_GRANTED
-            & (buffers[0].state = WB_IDLE | buffers[0].state = WB_RESERVED) then
+      elsif mshr.state = MS_GRANTED then
+        -- an ordinary fill never waits for a buffer, and the walk has first claim
         next0.kind := OP_FILL;
         next0.reserved := false;
+        next0.has_buffer := buffers[0].state = WB_IDLE & walk != WK_PENDING;
+        if next0.has_buffer then
+          buffers[0].state := WB_RESERVED;
+        end;
         next0.line := mshr.line;
         next0.grant := mshr.grant;
         next0.dataless := false;
-        buffers[0].state := WB_RESERVED;
         mshr.state := MS_ISSUED;
         entered_fill := true;
+      elsif walk = WK_PENDING & (WALK_WAITS_IN_PIPELINE | buffers[0].state = WB_IDLE) then
+        next0.kind := OP_WALK;
+        next0.has_buffer := buffers[0].state = WB_IDLE;
+        if next0.has_buffer then
+          buffers[0].state := WB_RESERVED;
+        end;
+        walk := WK_ISSUED;
       elsif phase = GP_LOCK & issue < 2 then
         next0.kind := OP_LOCK;
         next0.line := group[issue];
@@ -611,7 +750,7 @@ ruleset group_in: 0..3 do
     -- M3, M2, M1
     unlock_now := phase = GP_UNLOCK;
     finish(m2);
-    if m1.kind != OP_NONE then
+    if m1.kind != OP_NONE & !stall then
       decide(m1);
     end;
     if m2.kind = OP_FILL & m2.result = RS_FILLED then
@@ -623,8 +762,8 @@ ruleset group_in: 0..3 do
       m3_fill := false;
       undefine m3_way;
     end;
-    if m2.kind = OP_FILL & m2.victim_dirty then
-      if m2.reserved then
+    if (m2.kind = OP_FILL | m2.kind = OP_WALK) & m2.victim_dirty then
+      if m2.kind = OP_FILL & m2.reserved then
         buffers[1].data := true;
         buffers[1].version := version[m2.victim];
       else
@@ -634,12 +773,16 @@ ruleset group_in: 0..3 do
     end;
 
     -- advance
-    m2 := m1;
-    m1 := next0;
-    if FILL_TAKES_TWO_SLOTS then
-      fill_bubble := entered_fill;
+    if stall then
+      clear_op(m2);
     else
-      fill_bubble := false;
+      m2 := m1;
+      m1 := next0;
+      if FILL_TAKES_TWO_SLOTS then
+        fill_bubble := entered_fill;
+      else
+        fill_bubble := false;
+      end;
     end;
     if m2.kind = OP_NONE then clear_op(m2); end;
 
@@ -672,18 +815,8 @@ ruleset group_in: 0..3 do
     unlock_last := unlock_now;
 
     -- snoop ages and acceptance
-    for q: queue_t do
-      if q < queued then
-        if queue[q].age < SNOOP_BOUND + 1 then
-          queue[q].age := queue[q].age + 1;
-        end;
-      end;
-    end;
-    if m1.kind = OP_SNOOP & !m1.replay then
-      if m1.age < SNOOP_BOUND + 1 then m1.age := m1.age + 1; end;
-    end;
-    if m2.kind = OP_SNOOP & !m2.replay then
-      if m2.age < SNOOP_BOUND + 1 then m2.age := m2.age + 1; end;
+    if tracking & tracked_age < SNOOP_BOUND + 1 then
+      tracked_age := tracked_age + 1;
     end;
     accepted[2] := accepted[1];
     accepted[1] := accepted[0];
@@ -691,7 +824,11 @@ ruleset group_in: 0..3 do
     if snoop_in > 0 then
       line := (snoop_in - 1) / 3;
       queue[queued].line := line;
-      queue[queued].age := 0;
+      queue[queued].tracked := track = 1;
+      if track = 1 then
+        tracking := true;
+        tracked_age := 0;
+      end;
       switch (snoop_in - 1) % 3
         case 0: queue[queued].snoop := SN_SHARED;
         case 1: queue[queued].snoop := SN_UNIQUE;
@@ -699,6 +836,9 @@ ruleset group_in: 0..3 do
       end;
       queued := queued + 1;
       snooping[line] := true;
+      if SNOOPS > 0 then
+        snoops_left := snoops_left - 1;
+      end;
     end;
 
     -- home answers, at most one a cycle
@@ -744,36 +884,37 @@ ruleset group_in: 0..3 do
     else
     end;
 
-    -- group sequencer
+    -- group sequencer, load misses and the walk request
     switch phase
     case GP_IDLE:
-      if group_in > 0 & budget > 0 then
+      if GROUPS & core_in > 0 & core_in <= GROUP_CHOICES & budget > 0 & walk = WK_IDLE then
         budget := budget - 1;
         phase := GP_PREPARE;
-        switch group_in
+        switch core_in
           case 1: group[0] := 0; group[1] := 1;
           case 2: group[0] := 0; group[1] := 2;
           else group[0] := 1; group[1] := 2;
         end;
         issue := 0;
         held := 0;
-      elsif mshr.state = MS_IDLE & budget > 0 then
-        for l: line_t do
-          if l = home_in & !present(l) & !busy_line(l) then
-            budget := budget - 1;
-            mshr.state := MS_SENT;
-            mshr.kind := RQ_READ_SHARED;
-            mshr.line := l;
-          end;
+      elsif core_in > 3 & core_in < 4 + LINES & budget > 0 & mshr.state = MS_IDLE then
+        line := core_in - 4;
+        if !present(line) & !busy_line(line) then
+          budget := budget - 1;
+          mshr.state := MS_SENT;
+          mshr.kind := RQ_READ_SHARED;
+          mshr.line := line;
         end;
+      elsif WALK & core_in = 4 + LINES & walk = WK_IDLE then
+        walk := WK_PENDING;
       end;
     case GP_PREPARE:
-      if group_in > 0 & group_in < 3 & mshr.state = MS_IDLE
-         & !owned(group[group_in - 1]) & !busy_line(group[group_in - 1]) then
+      if core_in > 0 & core_in < 3 & mshr.state = MS_IDLE
+         & !owned(group[core_in - 1]) & !busy_line(group[core_in - 1]) then
         mshr.state := MS_SENT;
         mshr.kind := RQ_PREFETCH;
-        mshr.line := group[group_in - 1];
-      elsif park_empty() & group_in = 0
+        mshr.line := group[core_in - 1];
+      elsif park_empty() & core_in = 0
             & !busy_line(group[0]) & !busy_line(group[1]) then
         phase := GP_LOCK;
       end;
@@ -816,8 +957,8 @@ invariant "a parked snoop waits only for a lock"
   end;
 
 invariant "no snoop waits past the bound"
-  forall q: queue_t do q < queued -> queue[q].age <= SNOOP_BOUND end;
+  CHECK_SNOOP_BOUND & tracking -> tracked_age <= SNOOP_BOUND;
 
 liveness "every group finishes and every snoop is answered"
-  phase = GP_IDLE & queued = 0 & park_empty()
+  phase = GP_IDLE & queued = 0 & park_empty() & walk != WK_PENDING & walk != WK_ISSUED
   & m1.kind = OP_NONE & m2.kind = OP_NONE;

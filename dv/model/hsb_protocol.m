@@ -5,11 +5,15 @@ const
   FILTER_SETS: 2;
   FILTER_WAYS: 2;
   BUDGET: 1;
-  LOAD_LINES: 2;
+  LOAD_LINES: 1;
+  GROUPS: true;
+  DIRTY_START: false;
 
   -- configuration switches
   CAP_COUNTS_FILTER_WAYS: false;
   ORDERED_NEEDS_FREE_RESERVED_BUFFER: true;
+  FILL_WAITS_FOR_BUFFER: false;
+  LOCK_WAITS_FOR_LINE: true;
 
 type
   core_t: scalarset(CORES);
@@ -99,7 +103,8 @@ begin
     case 0: return 0;
     case 1: return 2;
     case 2: return 1;
-    else return 4;
+    case 3: return 4;
+    else return 3;
   end;
 end;
 
@@ -252,11 +257,13 @@ var c: core_t;
 begin
   c := home[line].requester;
   shared := exists d: core_t do d != c & home[line].presence[d] != PR_NONE end;
+
+  -- a requester that owns the line is not snooped, so memory may be stale
+  assert home[line].memory_current | home[line].presence[c] = PR_OWNER "home grants stale data";
   switch home[line].txn
     case TX_READ_SHARED:
-      assert home[line].memory_current "home grants stale data";
       cores[c].mshr.state := MS_GRANT_DATA;
-      cores[c].mshr.current := true;
+      cores[c].mshr.current := home[line].memory_current;
       if shared then
         cores[c].mshr.grant := ST_S;
         home[line].presence[c] := PR_SHARED;
@@ -265,27 +272,24 @@ begin
         home[line].presence[c] := PR_OWNER;
       end;
     case TX_PREFETCH:
-      assert home[line].memory_current "home grants stale data";
       assert !shared "exclusive grant with other holders";
       cores[c].mshr.state := MS_GRANT_DATA;
       cores[c].mshr.grant := ST_E;
-      cores[c].mshr.current := true;
+      cores[c].mshr.current := home[line].memory_current;
       home[line].presence[c] := PR_OWNER;
     case TX_READ_UNIQUE:
-      assert home[line].memory_current "home grants stale data";
       assert !shared "exclusive grant with other holders";
       cores[c].reserved.state := MS_GRANT_DATA;
       cores[c].reserved.grant := ST_E;
-      cores[c].reserved.current := true;
+      cores[c].reserved.current := home[line].memory_current;
       home[line].presence[c] := PR_OWNER;
     case TX_UPGRADE:
       assert !shared "exclusive grant with other holders";
-      if home[line].presence[c] = PR_SHARED then
+      if home[line].presence[c] != PR_NONE then
         cores[c].reserved.state := MS_GRANT_DATALESS;
       else
-        assert home[line].memory_current "home grants stale data";
         cores[c].reserved.state := MS_GRANT_DATA;
-        cores[c].reserved.current := true;
+        cores[c].reserved.current := home[line].memory_current;
       end;
       cores[c].reserved.grant := ST_E;
       home[line].presence[c] := PR_OWNER;
@@ -375,6 +379,27 @@ begin
        & (valid(c, w) -> forall v: way_t do !(victim_ok(c, v, b) & !valid(c, v)) end);
 end;
 
+-- replacement alone, as the old fill rule used it
+function replaceable(c: core_t; w: way_t): boolean;
+begin
+  return !cores[c].ways[w].locked & !cores[c].ways[w].pinned
+       & (valid(c, w) -> forall v: way_t do valid(c, v) | cores[c].ways[v].locked
+                                            | cores[c].ways[v].pinned end);
+end;
+
+-- an ordinary fill of a line that the block already holds keeps that copy
+procedure merge_fill(c: core_t; w: way_t; grant: mesi_t; current: boolean);
+begin
+  if cores[c].ways[w].state = ST_M | cores[c].ways[w].locked then
+    return;
+  end;
+  assert current "fill data stale";
+  cores[c].ways[w].current := true;
+  if cores[c].ways[w].state = ST_S then
+    cores[c].ways[w].state := grant;
+  end;
+end;
+
 procedure advance_lock(c: core_t);
 begin
   if cores[c].group.next = 1 then
@@ -400,7 +425,10 @@ begin
 end;
 
 startstate
+var n: 0..CORES;
+    line: line_t;
 begin
+  n := 0;
   for c: core_t do
     for w: way_t do
       undefine cores[c].ways[w];
@@ -421,6 +449,8 @@ begin
       cores[c].parked[l] := false;
     end;
   end;
+
+  -- the dirty start: two blocks each hold two lines in M, as earlier groups leave them
   for l: line_t do
     undefine home[l];
     for d: core_t do
@@ -429,6 +459,24 @@ begin
     end;
     home[l].entry := false;
     home[l].memory_current := true;
+  end;
+  if DIRTY_START then
+    for c: core_t do
+      if n < 2 then
+        for w: way_t do
+          line := 2 * n + w;
+          cores[c].ways[w].tag := line;
+          cores[c].ways[w].state := ST_M;
+          cores[c].ways[w].current := true;
+          home[line].presence[c] := PR_OWNER;
+          home[line].entry := true;
+          home[line].memory_current := false;
+        end;
+      end;
+      n := n + 1;
+    end;
+  end;
+  for l: line_t do
     home[l].state := HS_IDLE;
     home[l].nacked := false;
     written_open[l] := false;
@@ -442,8 +490,8 @@ ruleset c: core_t do
 
   ruleset l: line_t do
     rule "load miss sends ReadShared"
-      cores[c].group.phase = GP_IDLE & cores[c].budget > 0 & l < LOAD_LINES
-      & cores[c].mshr.state = MS_IDLE & !present(c, l) & !line_busy_at(c, l)
+      cores[c].budget > 0 & l < LOAD_LINES
+      & cores[c].mshr.state = MS_IDLE & !line_busy_at(c, l) & !ordering(c, l)
     ==>
     begin
       cores[c].budget := cores[c].budget - 1;
@@ -458,7 +506,7 @@ ruleset c: core_t do
   ruleset a: line_t do
     ruleset b: line_t do
       rule "group starts"
-        cores[c].group.phase = GP_IDLE & cores[c].budget > 0 & rank(a) < rank(b)
+        GROUPS & cores[c].group.phase = GP_IDLE & cores[c].budget > 0 & rank(a) < rank(b)
       ==>
       begin
         cores[c].budget := cores[c].budget - 1;
@@ -500,11 +548,11 @@ ruleset c: core_t do
     undefine cores[c].group.prefetched;
   end;
 
-  -- lock op, which waits for the line's own miss or write-back to end
+  -- lock op
 
   rule "lock op"
     cores[c].group.phase = GP_LOCK
-    & !line_busy_at(c, cores[c].group.lines[cores[c].group.next])
+    & (LOCK_WAITS_FOR_LINE -> !line_busy_at(c, cores[c].group.lines[cores[c].group.next]))
   ==>
   var line: line_t;
       hit: boolean;
@@ -534,6 +582,7 @@ ruleset c: core_t do
 
   rule "ordered request sent"
     cores[c].group.phase = GP_ORDER
+    & !line_busy_at(c, cores[c].group.lines[cores[c].group.next])
     & (ORDERED_NEEDS_FREE_RESERVED_BUFFER -> cores[c].buffers[1].state = WB_IDLE)
   ==>
   begin
@@ -546,20 +595,43 @@ ruleset c: core_t do
   -- fills of the ordinary MSHR
 
   ruleset w: way_t do
+    rule "fill finds its line"
+      cores[c].mshr.state = MS_GRANT_DATA & holds(c, w, cores[c].mshr.line)
+    ==>
+    var line: line_t;
+    begin
+      line := cores[c].mshr.line;
+      merge_fill(c, w, cores[c].mshr.grant, cores[c].mshr.current);
+      comp_ack(c, line);
+      free_mshr(cores[c].mshr);
+    end;
+
+    -- the old rule: replacement picks the victim, then the fill waits for a buffer
+    rule "fill picks its victim"
+      FILL_WAITS_FOR_BUFFER
+      & cores[c].mshr.state = MS_GRANT_DATA & !present(c, cores[c].mshr.line)
+      & replaceable(c, w)
+      & (!isundefined(cores[c].mshr.way)
+         -> cores[c].ways[cores[c].mshr.way].locked | cores[c].ways[cores[c].mshr.way].pinned)
+    ==>
+    begin
+      cores[c].mshr.way := w;
+    end;
+
     rule "fill allocates"
-      cores[c].mshr.state = MS_GRANT_DATA
-      & (present(c, cores[c].mshr.line) -> holds(c, w, cores[c].mshr.line))
-      & (!present(c, cores[c].mshr.line) -> victim_preferred(c, w, 0))
+      cores[c].mshr.state = MS_GRANT_DATA & !present(c, cores[c].mshr.line)
+      & (FILL_WAITS_FOR_BUFFER
+         -> !isundefined(cores[c].mshr.way) & cores[c].mshr.way = w
+            & !cores[c].ways[w].locked & !cores[c].ways[w].pinned
+            & (cores[c].ways[w].state = ST_M -> cores[c].buffers[0].state = WB_IDLE))
+      & (!FILL_WAITS_FOR_BUFFER -> victim_preferred(c, w, 0))
     ==>
     var line: line_t;
     begin
       line := cores[c].mshr.line;
       assert cores[c].mshr.current "fill data stale";
       assert !(written_open[line] & writer[line] != c) "fill data of a partly written group";
-      if holds(c, w, line) then
-        assert cores[c].ways[w].state = ST_S & cores[c].mshr.kind = RQ_PREFETCH
-          "fill for a line already held";
-      elsif valid(c, w) then
+      if valid(c, w) then
         evict(c, w, 0);
       end;
       cores[c].ways[w].tag := line;
@@ -572,7 +644,9 @@ ruleset c: core_t do
 
   rule "fill without allocating"
     cores[c].mshr.state = MS_GRANT_DATA & !present(c, cores[c].mshr.line)
-    & forall w: way_t do !victim_ok(c, w, 0) end
+    & (FILL_WAITS_FOR_BUFFER
+       -> forall w: way_t do cores[c].ways[w].locked | cores[c].ways[w].pinned end)
+    & (!FILL_WAITS_FOR_BUFFER -> forall w: way_t do !victim_ok(c, w, 0) end)
   ==>
   var line: line_t;
   begin
@@ -591,20 +665,29 @@ ruleset c: core_t do
   ==>
   var line: line_t;
       w: way_t;
+      pinned: way_t;
   begin
     line := cores[c].reserved.line;
-    w := cores[c].reserved.way;
+    pinned := cores[c].reserved.way;
+    w := pinned;
     assert cores[c].group.phase = GP_WAIT & cores[c].group.lines[cores[c].group.next] = line
       "ordered grant without a lock phase";
-    assert cores[c].ways[w].pinned "upgrade way not pinned";
-    if cores[c].reserved.state = MS_GRANT_DATALESS then
-      if !holds(c, w, line) | cores[c].ways[w].state != ST_S then
-        error "dataless grant without the shared copy";
+    assert cores[c].ways[pinned].pinned "upgrade way not pinned";
+
+    -- a copy that a fill put back after the failed lock is kept where it is
+    if present(c, line) then
+      for v: way_t do
+        if holds(c, v, line) then
+          w := v;
+        end;
       end;
+      assert cores[c].ways[w].state != ST_M "upgrade of a dirty line";
       assert cores[c].ways[w].current "upgrade keeps stale copy";
+    elsif cores[c].reserved.state = MS_GRANT_DATALESS then
+      error "dataless grant without the shared copy";
     else
-      if valid(c, w) then
-        error "upgrade data grant while the shared copy is held";
+      if valid(c, pinned) then
+        error "upgrade data grant while the pinned way is in use";
       end;
       assert cores[c].reserved.current "fill data stale";
       cores[c].ways[w].tag := line;
@@ -612,7 +695,7 @@ ruleset c: core_t do
     end;
     assert !(written_open[line] & writer[line] != c) "fill data of a partly written group";
     check_lock_order(c, line);
-    cores[c].ways[w].pinned := false;
+    cores[c].ways[pinned].pinned := false;
     cores[c].ways[w].state := ST_E;
     cores[c].ways[w].locked := true;
     comp_ack(c, line);
@@ -622,7 +705,7 @@ ruleset c: core_t do
 
   rule "ordered grant without a way"
     cores[c].reserved.state != MS_IDLE & cores[c].reserved.state != MS_SENT
-    & cores[c].reserved.kind = RQ_READ_UNIQUE
+    & cores[c].reserved.kind = RQ_READ_UNIQUE & !present(c, cores[c].reserved.line)
     & forall w: way_t do cores[c].ways[w].locked | cores[c].ways[w].pinned end
   ==>
   begin
@@ -630,9 +713,31 @@ ruleset c: core_t do
   end;
 
   ruleset w: way_t do
+    rule "ordered fill finds its line"
+      (cores[c].reserved.state = MS_GRANT_DATA | cores[c].reserved.state = MS_GRANT_DATALESS)
+      & cores[c].reserved.kind = RQ_READ_UNIQUE & holds(c, w, cores[c].reserved.line)
+    ==>
+    var line: line_t;
+    begin
+      line := cores[c].reserved.line;
+      assert cores[c].group.phase = GP_WAIT & cores[c].group.lines[cores[c].group.next] = line
+        "ordered grant without a lock phase";
+      if cores[c].reserved.state != MS_GRANT_DATA then
+        error "dataless grant of a ReadUnique";
+      end;
+      assert !cores[c].ways[w].locked & !cores[c].ways[w].pinned "ordered fill meets a locked copy";
+      merge_fill(c, w, ST_E, cores[c].reserved.current);
+      assert !(written_open[line] & writer[line] != c) "fill data of a partly written group";
+      check_lock_order(c, line);
+      cores[c].ways[w].locked := true;
+      comp_ack(c, line);
+      free_mshr(cores[c].reserved);
+      advance_lock(c);
+    end;
+
     rule "ordered fill installs locked"
       (cores[c].reserved.state = MS_GRANT_DATA | cores[c].reserved.state = MS_GRANT_DATALESS)
-      & cores[c].reserved.kind = RQ_READ_UNIQUE
+      & cores[c].reserved.kind = RQ_READ_UNIQUE & !present(c, cores[c].reserved.line)
       & victim_preferred(c, w, 1)
     ==>
     var line: line_t;
@@ -644,7 +749,6 @@ ruleset c: core_t do
         error "dataless grant of a ReadUnique";
       end;
       assert cores[c].reserved.current "fill data stale";
-      assert !present(c, line) "ordered fill for a line already held";
       if valid(c, w) then
         evict(c, w, 1);
       end;
