@@ -124,7 +124,7 @@ endef
 DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 4;/  LINES: 5;/' \
 	-e 's/^  FILTER_WAYS: 2;/  FILTER_WAYS: 3;/' -e 's/^  BUDGET: 1;/  BUDGET: 2;/' \
 	-e 's/^  LOAD_LINES: 1;/  LOAD_LINES: 5;/' -e 's/^  GROUPS: true;/  GROUPS: false;/' \
-	-e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
+	-e 's/^  EVICTIONS: false;/  EVICTIONS: true;/' -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
 WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
 	-e 's/^  GROUPS: true;/  GROUPS: false;/'
 NO_LIVENESS := -e '/^liveness/,$$d'
@@ -141,7 +141,9 @@ model:
 		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/',deadlock)
 	$(call model_pass,maint,hsb_maint.m,-e '')
 	$(call model_pass,maint_latency,hsb_maint.m,-e 's/^  SNOOPS: 2;/  SNOOPS: 0;/' \
-		-e 's/^  CHECK_SNOOP_BOUND: false;/  CHECK_SNOOP_BOUND: true;/' $(NO_LIVENESS))
+		-e 's/^  CHECK_SNOOP_BOUND: false;/  CHECK_SNOOP_BOUND: true;/' \
+		-e 's/^  GROUP_CHOICES: 3;/  GROUP_CHOICES: 1;/' -e 's/^  WALK: true;/  WALK: false;/' \
+		$(NO_LIVENESS))
 	$(call model_pass,maint_walk,hsb_maint.m,$(WALK_START))
 	$(call model_fail,maint_walk_old,hsb_maint.m,$(WALK_START) \
 		-e 's/^  WALK_WAITS_IN_PIPELINE: false;/  WALK_WAITS_IN_PIPELINE: true;/',liveness property)

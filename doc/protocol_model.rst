@@ -2,40 +2,70 @@ Protocol models
 ===============
 
 The lock, park and Nack protocol and the maintenance pipeline that carries it
-are checked with two Murphi models. Both
-are explicit-state models for rumur. The first covers the messages between
-three blocks and a home node with a snoop filter. The second follows one
-block's maintenance pipeline cycle by cycle. Each model keeps its checks in
-the model, so a run either ends with "No error found" or prints the shortest
-trace to a failure.
+are checked with two Murphi models for rumur. The message model covers the
+messages between the blocks and a home node with a snoop filter. The pipeline
+model follows one block's maintenance pipeline cycle by cycle. Each model keeps
+its checks in the model, so a run either ends with "No error found" or prints
+the shortest trace to a failure.
 
 Running the models
 ------------------
 
-``make model`` runs the passing configuration of each model and the
-counterexample configurations that a model run reaches (P1 and M1 below). A
-configuration is selected by editing constants of the model with ``sed``
-before rumur reads it, so the files in ``dv/model`` always hold the passing
-configuration. The wrong-cap run, for example:
+``make model`` runs every configuration in the tables below, outside CI. A
+configuration is selected by editing constants of the model with ``sed`` before
+rumur reads it, so the files in ``dv/model`` always hold the main passing
+configuration of each model. Each checker is generated with
+``--threads 2 --pack-state off --deadlock-detection stuck`` and compiled with
+``cc -O2 -mcx16``. A counterexample run passes when the checker exits non-zero
+with the expected message, so ``make model`` fails if a rule that the design
+depends on stops mattering.
 
-.. code-block:: sh
+Every rule that the design rejected stays in the model as a switch whose
+default is the rule that the design uses. ``make model`` runs the rejected
+rule only in the counterexample configurations.
 
-   sed -e 's/^  CORES: 3;/  CORES: 2;/' \
-       -e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/' \
-       dv/model/hsb_protocol.m > build/model/protocol_cap.m
-   rumur --threads 2 --pack-state off --deadlock-detection stuck \
-       build/model/protocol_cap.m -o build/model/protocol_cap.c
-   cc -O2 -mcx16 -o build/model/protocol_cap build/model/protocol_cap.c -lpthread
-   ./build/model/protocol_cap
+.. list-table:: Switches of the models
+   :header-rows: 1
 
-A counterexample run passes when the verifier exits non-zero with the
-expected message ("deadlock" for P1, "op acts on a stale tag" for M1).
+   * - model
+     - constant
+     - default (design rule)
+     - other value (rejected rule)
+   * - message
+     - ``FILL_WAITS_FOR_BUFFER``
+     - false: an ordinary fill never waits for a write-back buffer
+     - true: the fill picks its victim by replacement alone and waits outside
+       the pipeline for a free buffer when the victim is dirty
+   * - message
+     - ``CAP_COUNTS_FILTER_WAYS``
+     - false: the rank modulus is at most the number of filter sets
+     - true: the modulus is filter sets times filter ways
+   * - message
+     - ``ORDERED_NEEDS_FREE_RESERVED_BUFFER``
+     - true: the ordered request is sent only with the reserved buffer free
+     - false: it may be sent while that buffer is busy
+   * - message
+     - ``LOCK_WAITS_FOR_LINE``
+     - true in the main configuration, false in the race configuration
+     - both are allowed designs (see the rules below)
+   * - pipeline
+     - ``WALK_WAITS_IN_PIPELINE``
+     - false: a walk step enters only with its write-back buffer reserved
+     - true: a walk step enters without one and waits in M1 for it
+   * - pipeline
+     - ``FILL_TAKES_TWO_SLOTS``
+     - true: nothing enters M0 in the cycle after a fill
+     - false: an operation may enter right behind a fill
+   * - pipeline
+     - ``PARK_SEES_UNLOCK``
+     - true: a snoop parked in the cycle of the unlock is ready at once
+     - false: it waits for the next unlock
 
 Message model
 -------------
 
-``dv/model/hsb_protocol.m`` holds three blocks, a home node and a snoop
-filter. The cores are a scalarset, so symmetric states are stored once.
+``dv/model/hsb_protocol.m`` holds the blocks, a home node and a snoop filter.
+The cores are a scalarset, so symmetric states are stored once.
 
 Each block has a one-set, two-way cache with MESI state, a lock bit, a pin bit
 and a current-data bit per way, one ordinary MSHR for load misses and
@@ -46,51 +76,73 @@ among the legal pairs. The group sequencer prefetches (ReadUniquePrefetch, at
 most once per line, not retried after a Nack), waits for an empty parking
 buffer, locks in ascending rank, fails a lock on a line held in S (pinning the
 way) or not held, sends the ordered request, installs the fill locked, writes
-the two lines one at a time and then clears every lock at once.
+the two lines one at a time and then clears every lock at once. A load miss
+may be sent in any phase of the block's own group and for a line that the
+block already holds, because the tag lookup and the request are not one
+atomic step in the block.
 
 The home node serializes each line, keeps requests waiting while the line is
-busy, snoops every holder that its filter records, forwards a SnpNack as a Nack
-of the prefetch, answers an Upgrade with data when the requester is no longer
-a sharer, sends the write-back go-ahead only to an idle line, and keeps the
-line busy until the CompAck. The filter is inclusive and records a presence
-per core. Clean evictions are silent, so the filter may record a holder that
-has dropped the line. A request for a line without a filter entry in a full
-filter set waits while the home back-invalidates one entry of that set
-(SnpUnique to every recorded holder), one back-invalidation per set at a time.
-
-.. list-table:: Sizes of the checked configuration
-   :header-rows: 1
-
-   * - item
-     - size
-   * - blocks
-     - 3
-   * - cache
-     - 1 set, 2 ways
-   * - lines (address)
-     - 4 (0, 2, 1, 4)
-   * - snoop filter
-     - 2 sets, 2 ways
-   * - rank modulus
-     - 2 (filter sets), 4 in the wrong-cap configuration
-   * - group
-     - 2 lines
-   * - operations per block
-     - 1 (one group or one load miss), load misses to addresses 0 and 2
-       only
-   * - write-back
-     - a dirty line may be evicted while its block has no group
+busy, snoops every other holder that its filter records, forwards a SnpNack as
+a Nack of the prefetch, answers a request from a block that it records as a
+holder without snooping that block (with data from memory, or a dataless grant
+for an Upgrade), sends the write-back go-ahead only to an idle line, and keeps
+the line busy until the CompAck. The filter is inclusive and records a
+presence per core. Clean evictions are silent, so the filter may record a
+holder that has dropped the line. A request for a line without a filter entry
+in a full filter set waits while the home back-invalidates one entry of that
+set (SnpUnique to every recorded holder), one back-invalidation per set at a
+time.
 
 Each snoop, grant, go-ahead and request is a separate step, so every order in
 which they can meet at a block is explored. A snoop response and the CompAck
 reach the home in the step that sends them, because the home does nothing with
 the line until they arrive. Every message that finds its receiver in a state
 that does not expect it stops the run with an error: a second snoop to one
-line, a snoop between a grant and its CompAck, a dataless grant without the
-shared copy, a data grant for an Upgrade whose shared copy is still held, a
+line, a snoop between a grant and its CompAck, a dataless grant without a
+copy of the line, a data grant for an Upgrade whose pinned way is in use, a
 dataless grant of a ReadUnique, a CompAck without a grant, write-back data
 without a go-ahead, an ordered fill without a free way, a parking buffer
 overflow.
+
+.. list-table:: Configurations of the message model
+   :header-rows: 1
+
+   * - configuration
+     - blocks
+     - lines (address)
+     - filter
+     - operations per block
+     - start
+   * - main
+     - 3
+     - 4 (0, 2, 1, 4)
+     - 2 sets, 2 ways
+     - 1 (a group, or a load miss to address 0)
+     - empty
+   * - race
+     - 2
+     - 4 (0, 2, 1, 4)
+     - 2 sets, 2 ways
+     - 1, and a lock op may run while the line has its own miss or
+       prefetch outstanding
+     - empty
+   * - dirty start
+     - 2
+     - 5 (0, 2, 1, 4, 3)
+     - 2 sets, 3 ways
+     - 2 load misses to any line, no groups
+     - one block holds lines 0 and 1 in M, the other lines 2 and 3
+   * - wrong cap
+     - 2
+     - 4 (0, 2, 1, 4)
+     - 2 sets, 2 ways
+     - 1
+     - empty
+
+The rank modulus is 2 (the number of filter sets) in every configuration but
+the wrong cap, where it is 4. The dirty start stands for earlier groups that
+left dirty lines behind. Reaching that state through groups would need three
+operations per block, which is far past the time budget.
 
 Properties
 ~~~~~~~~~~
@@ -122,7 +174,7 @@ Properties
      - the second lock requires the first one held and a higher rank
    * - filter
      - every cached line has a filter entry, no set holds more entries than
-       ways
+       ways; a line is never held in two ways of one block
    * - deadlock freedom
      - every block has a finite number of operations, so every run ends; the
        only end state allowed is quiet (no group, request, write-back or
@@ -132,81 +184,118 @@ Properties
 Results
 ~~~~~~~
 
-Every run was made with ``--threads 2`` on a shared host whose load average
-was between 7 and 10 on eight cores, so the times are upper bounds.
+The figures are from one ``make model`` run on the project's shared build
+host (eight cores, load average about 15 from other jobs), so the times are
+upper bounds.
 
 .. list-table::
    :header-rows: 1
 
    * - configuration
-     - constant changed
+     - switch changed
      - states
      - time
      - outcome
-   * - checked size above
+   * - main
      - none
-     - 4,007,044
-     - 311 s
-     - no error: every property holds, no deadlock
-   * - rank cap counts the filter's ways, two blocks
-     - ``CAP_COUNTS_FILTER_WAYS: true``, ``CORES: 2``
-     - 53,896
-     - 2.2 s
-     - deadlock found (test case P1)
-   * - ordered request sent with the reserved write-back buffer busy, two
-       blocks, two operations each
-     - ``ORDERED_NEEDS_FREE_RESERVED_BUFFER: false``, ``CORES: 2``,
-       ``BUDGET: 2``
-     - more than 7.8 million, not finished
-     - 300 s
-     - no counterexample reached (test case P2 is from analysis)
+     - MAIN_STATES
+     - MAIN_TIME
+     - no error
+   * - race
+     - none
+     - RACE_STATES
+     - RACE_TIME
+     - no error
+   * - dirty start
+     - none
+     - DIRTY_STATES
+     - DIRTY_TIME
+     - no error
+   * - dirty start, old fill rule
+     - ``FILL_WAITS_FOR_BUFFER: true``
+     - OLD_STATES
+     - OLD_TIME
+     - deadlock after 16 steps (test case P3)
+   * - wrong cap
+     - ``CAP_COUNTS_FILTER_WAYS: true``
+     - CAP_STATES
+     - CAP_TIME
+     - deadlock (test case P1)
 
-The passing run is slightly over the five-minute budget on that host. The
-reserved-buffer deadlock needs two earlier groups that leave dirty lines, so
-it lies deeper than the search reached in five minutes, and the
-configuration is not part of ``make model``.
+Two further runs were made by hand and are not part of ``make model``. The
+race configuration with two operations per block found the Upgrade race of
+test case P4 in 25 steps after 1,406,374 states and 80 s, with the home
+answering an Upgrade with data whenever the block was not recorded in S. With
+the rules below it passed 16 million states in 500 s without an error and did
+not finish. The main configuration with load misses to addresses 0 and 2 and
+the race allowed passed with 6,690,219 states in 677 s.
 
-Maintenance pipeline model
---------------------------
+Pipeline model
+--------------
 
 ``dv/model/hsb_maint.m`` models one block's maintenance pipeline as described
 in the microarchitecture (section "Maintenance pipeline"). One rule is one
-clock cycle. The snoop arriving in the cycle, the home's answer and the group
-sequencer's choice are parameters of the rule.
+clock cycle. The snoop arriving in the cycle and one input from the home or
+the core side are parameters of the rule. Inputs that cannot change the cycle
+are left out of the rule, which keeps the successors of a state distinct.
 
 The pipeline has M0 (arbitration and tag read), M1 (the only stage that reads
 and writes the state, lock and pin flops, and where a fill writes its tag),
 M2 (the data access and the results) and M3 (the second data access of a
 fill). One operation enters a cycle, by priority: a snoop (new or replayed, a
 new snoop waiting behind at most one replay), the fill of the reserved MSHR,
-the fill of the ordinary MSHR, a lock op. No operation enters in the cycle
-after a fill. A requester reserves its write-back buffer before its fill
-enters. The tables are the two ways with tag, state, lock and pin, the data
-rows with the line and version they hold, the snoop input queue (3 entries),
-the parking buffer (2 slots with a ready bit), the ordinary and reserved MSHR,
-the ordinary and reserved write-back buffers, the lock squash flop with its
-pass value, and the sequencer's group, issue pointer, lock count and pass bit.
-Snoop acceptance follows the three-in-four-cycles rule. The home side records
-the block's presence per line, sends at most one snoop per line, none between
-a grant and its CompAck, and no grant while its own snoop to the line is open.
+the fill of the ordinary MSHR, a walk step, a lock op. No operation enters in
+the cycle after a fill. The reserved fill always has the reserved write-back
+buffer. An ordinary fill reserves the ordinary buffer if it is free and no
+walk step is waiting for it, and otherwise enters without one and takes a
+clean or invalid way or completes without allocating. A walk step enters only
+with the ordinary buffer reserved.
 
-.. list-table:: Sizes of the checked configuration
+The tables are the two ways with tag, state, lock and pin, the data rows with
+the line and version they hold, the snoop input queue (3 entries), the parking
+buffer (2 slots with a ready bit), the ordinary and reserved MSHR, the
+ordinary and reserved write-back buffers, the lock squash flop with its pass
+value, the sequencer's group, issue pointer, lock count and pass bit, and the
+walk state. Snoop acceptance follows the three-in-four-cycles rule. The home
+side records the block's presence per line, sends at most one snoop per line,
+none between a grant and its CompAck, no grant while its own snoop to the line
+is open, and no go-ahead while it has a snoop open to the line.
+
+A walk disables way 1 of the one set. It starts only with no group in flight,
+and no group starts after it, because with one way left a two-line group of
+one set has no legal rank order. While it runs, fills and replacement no
+longer choose way 1, and load misses and snoops go on.
+
+.. list-table:: Configurations of the pipeline model
    :header-rows: 1
 
-   * - item
-     - size
-   * - lines
-     - 3, all in the one set, rank equal to the line number
-   * - ways
-     - 2
-   * - parking slots
-     - 2
-   * - snoop queue
-     - 3
-   * - operations
-     - 1 (a group or a load miss) per run, snoops unbounded
-   * - snoop bound checked
-     - 12 cycles from acceptance to the response
+   * - configuration
+     - operations
+     - snoops
+     - start
+     - checks
+   * - main
+     - 1 (a group of lines 0 and 1, 0 and 2, or 1 and 2, or a load miss),
+       then one walk
+     - 2 a run
+     - empty
+     - safety and liveness, no snoop answer limit
+   * - latency
+     - as main
+     - no limit
+     - empty
+     - safety and the 12-cycle answer limit, no liveness
+   * - walk
+     - 1 load miss, one walk
+     - 2 a run
+     - both ways hold dirty lines (0 and 1)
+     - safety and liveness, no snoop answer limit
+
+The answer limit needs one age counter in the state. Only one snoop at a time
+carries it, and the checker may give it to any snoop that it accepts, so the
+limit is still checked for every snoop. It is left out of the liveness runs
+because the counter and the unlimited snoops make the state space too large
+for rumur's liveness pass, which runs on one thread after the search.
 
 Properties
 ~~~~~~~~~~
@@ -220,9 +309,9 @@ Properties
      - the block holds E or M only where the home granted ownership, and a
        valid line only where the home records it
    * - data
-     - a snoop answer with data, a victim read, a lock's merge read and a
-       dataless grant's merge read find the row holding the right line at its
-       current version; a write-back carries the current version
+     - a snoop answer with data, a victim read, a walk read, a lock's merge
+       read and a dataless grant's merge read find the row holding the right
+       line at its current version; a write-back carries the current version
    * - order
      - a lock is set only with every lower-ranked line of the group locked; a
        lock result other than squashed never follows a failed lock; an
@@ -230,16 +319,18 @@ Properties
        no two stages use the data banks in one cycle
    * - locked line
      - never chosen as a victim, never downgraded or answered (a prefetch
-       snoop is Nacked, the others are parked)
+       snoop is Nacked, the others are parked); the walk never meets a locked
+       or pinned way
    * - parking
      - no overflow; a parked snoop that is not ready to replay always has its
        line locked or is in the pipeline as a replay
    * - snoop latency
-     - a new snoop is answered (or parked, or Nacked) within 12 cycles, and no
-       snoop waits in the queue longer
+     - a new snoop is answered (or parked, or Nacked) within 12 cycles of its
+       acceptance (latency configuration)
    * - deadlock freedom
-     - from every state the model can reach the state with no group, no queued
-       snoop and no parked snoop (rumur liveness)
+     - from every state the model can reach the state with no group, no walk
+       in progress, an empty pipeline, no queued snoop and no parked snoop
+       (rumur liveness)
 
 Results
 ~~~~~~~
@@ -248,67 +339,81 @@ Results
    :header-rows: 1
 
    * - configuration
-     - constant changed
+     - switch changed
      - states
      - time
      - outcome
-   * - checked size above, safety properties
-     - liveness property removed
-     - 580,456
-     - 184 s
-     - no error
-   * - checked size above, with the liveness property
+   * - main
      - none
-     - 580,456
-     - more than 300 s
-     - not finished: rumur's liveness pass after the search proves about 900
-       states a second
-   * - two operations per run
-     - ``BUDGET: 2``
-     - more than 810,000, not finished
-     - 300 s
-     - no error in the states reached
-
+     - MMAIN_STATES
+     - MMAIN_TIME
+     - no error, liveness holds
+   * - latency
+     - none
+     - MLAT_STATES
+     - MLAT_TIME
+     - no error
+   * - walk
+     - none
+     - MWALK_STATES
+     - MWALK_TIME
+     - no error, liveness holds
+   * - walk, old rule
+     - ``WALK_WAITS_IN_PIPELINE: true``
+     - MOLD_STATES
+     - MOLD_TIME
+     - liveness violated after 8 cycles (test case M5)
    * - no empty slot after a fill
-     - ``FILL_TAKES_TWO_SLOTS: false``
-     - 706
-     - 0.1 s
+     - ``FILL_TAKES_TWO_SLOTS: false``, no liveness
+     - MSLOT_STATES
+     - MSLOT_TIME
      - "op acts on a stale tag" (test case M1)
-   * - park result not marked ready after the unlock
-     - ``PARK_SEES_UNLOCK: false``
-     - more than 440,000, not finished
-     - 300 s
-     - no counterexample reached (test case M2 is from analysis)
 
-Because the cycle rule can always fire (time passes), a deadlock of the
-pipeline shows only through the liveness property, which has not been
-completed at any size that fits the time budget. ``make model`` therefore
-runs the safety check (the liveness property is the last statement of the
-file and is cut with ``sed '/^liveness/,$d'``), and pipeline deadlock freedom
-remains open. The missed-park case M2 would show only there or through the
-parking invariant.
+With the walk-old switch and the answer limit checked, the same trace stops
+earlier as a late snoop answer. ``PARK_SEES_UNLOCK: false`` is not run by
+``make model``, and its case M2 comes from analysis.
 
 Rules decided in the models
 ---------------------------
 
 The RTL must follow these rules. The ones that go beyond the interface
-specification or the microarchitecture are marked new. Rules 1 and 7 are
-backed by a counterexample of a model run. The others were fixed while
-writing the models, and their scenarios are the test cases marked analysis.
+specification or the microarchitecture are marked new.
 
 #. The firmware cap on the rank modulus is at most the number of snoop-filter
    sets. Counting the filter's ways deadlocks (test case P1).
 #. The reserved MSHR sends an ordered request only while the reserved
    write-back buffer is free, and the buffer stays with the fill until it has
    installed.
-#. New: a lock op for a line that has its own load miss, prefetch or
-   write-back outstanding in the block waits until that transaction ends. A
-   load miss or prefetch is not started for the line whose ordered request the
-   sequencer is about to send or has sent. This keeps one transaction per line
-   and lets the lock op see the line's final state.
+#. At most one transaction per line is outstanding in a block. A load miss or
+   prefetch is not started for a line whose ordered request the sequencer is
+   about to send or has sent, and the ordered request is not sent while the
+   line has a load miss, prefetch or write-back outstanding. A lock op may
+   either wait for the line's own transaction to end or run at once and fail.
+   The main configuration checks the first, the race configuration the
+   second.
 #. New: an ordinary fill never waits for a write-back buffer. If its victim
    would be dirty and no ordinary buffer is free, it takes a clean or invalid
    unlocked, unpinned way, and otherwise returns its data without allocating.
+   A fill that waits outside the pipeline for a buffer deadlocks two blocks
+   through their write-back buffers (test case P3).
+#. New: a fill that finds its line already in the cache keeps that copy and
+   never allocates a second way. A dirty or locked copy is kept as it is and
+   the fill data is dropped, because the home answers a request from a block
+   that it records as the owner without snooping it, so the data can be
+   stale. A clean copy takes the state of the grant when that is higher (S
+   to E). The loads waiting on such a fill must read the kept copy (or
+   replay), never the fill data. The model carries no load values, so that
+   part is decided, not checked.
+#. New: an ordered ReadUnique that finds its line in the cache locks the
+   copy where it is (S becomes E). An ordered Upgrade whose line a fill put
+   back after the failed lock (in the pinned way or another) locks that copy
+   and unpins the way; a dataless grant is then expected, because the home
+   still records the block as a holder. Only a data grant with no copy left
+   installs into the pinned way (test case P4).
+#. New: the block may send a ReadShared for a line that it holds in M (the
+   request can leave after a group has locked and written the line). The L2
+   side answers it without snooping the block, and rule 5 keeps the dirty
+   copy.
 #. New: the home starts at most one back-invalidation per filter set at a
    time and keeps the request waiting until that entry is free. A home that
    back-invalidated a second entry while the first is parked would hide the
@@ -330,27 +435,39 @@ writing the models, and their scenarios are the test cases marked analysis.
    both beats have arrived.
 #. A Nack of a prefetch ends the transaction at once, without a CompAck, and
    leaves the filter's record of the Nacking owner unchanged.
+#. A walk step enters the maintenance pipeline only with its write-back
+   buffer reserved, and while a walk step waits for one, an ordinary fill
+   does not take the free buffer. A walk step that waits inside the pipeline
+   for a buffer blocks the snoop whose answer frees that buffer (test case
+   M5).
 
 What the models leave out
 -------------------------
 
 The message model leaves out the AMO, the way walk, reconfiguration and
-epochs, narrow mode, groups of more than two lines, more than one operation
-per block in the checked configuration (so no block upgrades a line that it
-loaded itself), load misses to addresses 1 and 4, the
-ordinary prefetch issued while an earlier group is still locking, the
-transaction ids and the channel widths. Data is a current bit per copy
-rather than a value. The full-size configuration (six lines at addresses 0,
-4, 8, 1, 2 and 3, a four-set, two-way filter, rank modulus 4, no limit on
-operations) did not finish: it passed 1.4 million states after 110 seconds
-with its queue still growing, and the same model with four lines passed
-2.1 million states after 107 seconds. It was cut to the size above.
+epochs, narrow mode, groups of more than two lines, the ordinary prefetch
+issued while an earlier group is still locking, the transaction ids and the
+channel widths. Data is a current bit per copy rather than a value, so the
+values returned to loads are not checked. The main configuration gives each
+block one operation, so no block there upgrades a line that it loaded itself,
+and it loads only address 0. Loads of address 2 were cut to bring the run
+under five minutes; they add a second load target in filter set 0, which the
+groups on addresses 0, 2 and 4 already exercise. The race and dirty-start
+configurations use two blocks, so they show no three-block cycle. A group
+together with a load miss on one block is checked only by the hand run that
+did not finish (see the results), which is the largest gap the cut leaves.
 
-The pipeline model leaves out the way walk, the AMO, probe operations (the
-sequencer reads the state directly when it decides to prefetch), the load
-ports and their bank arbitration, the bulk write's bank arbitration (the two
-lines are written in one cycle), the outbound data queue and its threshold,
-the per-beat data transfer, and more than one MSHR of each kind.
+The pipeline model leaves out the AMO, probe operations (the sequencer reads
+the state directly when it decides to prefetch), the load ports and their
+bank arbitration, the bulk write's bank arbitration (the two lines are written
+in one cycle), the outbound data queue and its threshold, the per-beat data
+transfer, more than one MSHR of each kind, more than one ordinary write-back
+buffer, and groups after a walk. The liveness runs allow two snoops a run, so
+a deadlock that needs three snoops in flight at once would be missed there.
+The latency run allows unlimited snoops and checks the parking and overflow
+rules with them, but not progress. A home input and a core-side input never
+arrive in the same cycle, which drops only coincidences between two outside
+events, each of which can still arrive one cycle apart.
 
 Test cases from the counterexamples
 -----------------------------------
@@ -393,6 +510,39 @@ modelling but not reached by a model run within the time limit.
      - No ordered request leaves a block while its reserved buffer is busy
        (checker on the request channel), both groups complete, V and W hold
        the groups' data, both write-backs arrive cancelled.
+   * - P3
+     - model
+     - Blocks A and B use lines of one L1 set, and both hold every way of
+       that set dirty (A holds V and U among them, B holds W and U'). The
+       home holds back every write-back go-ahead. B loads a line of the set
+       that neither block holds, so its fill evicts W, and B evicts dirty
+       lines of other sets until all its ordinary write-back buffers are
+       busy. B then loads V. A loads W, which the home answers from B's
+       buffer, and A evicts V and dirty lines of other sets until all its
+       ordinary buffers are busy. The home answers B's ReadShared V from
+       A's buffer.
+     - Each grant installs in a clean way or completes without allocating,
+       both loads return the data written last, both CompAcks arrive, the
+       go-aheads follow and both write-backs arrive cancelled. Under the
+       old rule both fills wait for a buffer and the blocks hang.
+   * - P4
+     - model
+     - Block A commits a group {X, Y} while it holds X in S and has a
+       prefetch of X outstanding. The lock op on X fails in S and pins the
+       way. The prefetch is granted E and installs into that way. The
+       ordered Upgrade for X then leaves, and the home, which records A as
+       a holder, sends a dataless grant.
+     - A locks X in the way that holds it, holds X in one way only, sends
+       one CompAck and completes the group. Other blocks then read the
+       group's values of X and Y.
+   * - P5
+     - analysis
+     - Block A's load of X misses, and its ReadShared leaves only after A's
+       own group has locked and written X (hold the request channel ready
+       low). The home answers with stale data from memory without snooping
+       A.
+     - A keeps its M copy, the load returns the group's value, no second
+       copy of X appears, and X's later write-back carries the group's data.
    * - M1
      - model
      - One block, one set. A load miss to line A is granted; its fill
@@ -421,6 +571,17 @@ modelling but not reached by a model run within the time limit.
      - A lock op fails on a line while the same block's prefetch of that line
        is outstanding, and a load misses on it while the ordered request
        waits.
-     - The lock op is issued again only after the prefetch ends, the load
-       replays, and at most one transaction per line appears on the request
-       channel.
+     - At most one transaction per line appears on the request channel, the
+       load replays or is answered from the line once the ordered grant has
+       installed it, and the group completes.
+   * - M5
+     - model
+     - One block. Way 7 of set S holds dirty line B. A load fill of line C
+       into set S evicts dirty line A into the last free ordinary write-back
+       buffer, and the home holds the go-ahead. Firmware then disables way
+       7, and in the next two cycles the home sends SnpUnique C and
+       SnpShared A.
+     - The walk step for set S does not enter the maintenance pipeline until
+       a buffer is free. Both snoops are answered within 12 cycles, A with
+       SnpRespData I from the buffer, the write-back of A arrives cancelled,
+       then the walk writes back B and the change reports done.

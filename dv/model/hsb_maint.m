@@ -617,7 +617,7 @@ begin
   if input <= 4 then return 0; else return input - 4; end;
 end;
 
--- inputs that can change the cycle; the others repeat the idle input
+-- an input that cannot change the cycle would only repeat the idle one
 function input_useful(home_in: 0..4; core_in: core_in_t): boolean;
 var idle: boolean;
 begin

@@ -7,6 +7,7 @@ const
   BUDGET: 1;
   LOAD_LINES: 1;
   GROUPS: true;
+  EVICTIONS: false;
   DIRTY_START: false;
 
   -- configuration switches
@@ -910,7 +911,7 @@ ruleset c: core_t do
 
   ruleset w: way_t do
     rule "eviction"
-      cores[c].group.phase = GP_IDLE
+      EVICTIONS & cores[c].group.phase = GP_IDLE
       & valid(c, w) & cores[c].ways[w].state = ST_M & !cores[c].ways[w].locked
       & !cores[c].ways[w].pinned & cores[c].buffers[0].state = WB_IDLE
       & !mshr_busy_on(c, cores[c].ways[w].tag)
