@@ -18,7 +18,9 @@ configuration of each model. Each checker is generated with
 ``--threads 2 --pack-state off --deadlock-detection stuck`` and compiled with
 ``cc -O2 -mcx16``. A counterexample run passes when the checker exits non-zero
 with the expected message, so ``make model`` fails if a rule that the design
-depends on stops mattering.
+depends on stops mattering. Every configuration is sized to finish within five
+minutes on the project's build host, and the whole target took 715 s in the
+run reported below.
 
 Every rule that the design rejected stays in the model as a switch whose
 default is the rule that the design uses. ``make model`` runs the rejected
@@ -130,7 +132,8 @@ overflow.
      - 2
      - 5 (0, 2, 1, 4, 3)
      - 2 sets, 3 ways
-     - 2 load misses to any line, no groups
+     - 2 load misses to any line, no groups, dirty evictions by traffic to
+       other sets at any time
      - one block holds lines 0 and 1 in M, the other lines 2 and 3
    * - wrong cap
      - 2
@@ -142,7 +145,10 @@ overflow.
 The rank modulus is 2 (the number of filter sets) in every configuration but
 the wrong cap, where it is 4. The dirty start stands for earlier groups that
 left dirty lines behind. Reaching that state through groups would need three
-operations per block, which is far past the time budget.
+operations per block, which is far past the time budget. Dirty evictions by
+traffic to other sets (``EVICTIONS``) are allowed only in the dirty-start
+configurations, so write-backs and their races with snoops are checked there,
+with two blocks.
 
 Properties
 ~~~~~~~~~~
@@ -185,8 +191,9 @@ Results
 ~~~~~~~
 
 The figures are from one ``make model`` run on the project's shared build
-host (eight cores, load average about 15 from other jobs), so the times are
-upper bounds.
+host (eight cores, load average about 11 from other jobs), so the times are
+upper bounds. With two checker threads the number of states explored before
+a counterexample varies from run to run. The trace length does not.
 
 .. list-table::
    :header-rows: 1
@@ -198,37 +205,38 @@ upper bounds.
      - outcome
    * - main
      - none
-     - MAIN_STATES
-     - MAIN_TIME
+     - 2,358,398
+     - 177 s
      - no error
    * - race
      - none
-     - RACE_STATES
-     - RACE_TIME
+     - 60,299
+     - 2 s
      - no error
    * - dirty start
      - none
-     - DIRTY_STATES
-     - DIRTY_TIME
+     - 2,337,899
+     - 125 s
      - no error
    * - dirty start, old fill rule
      - ``FILL_WAITS_FOR_BUFFER: true``
-     - OLD_STATES
-     - OLD_TIME
+     - 1,084,955
+     - 58 s
      - deadlock after 16 steps (test case P3)
    * - wrong cap
      - ``CAP_COUNTS_FILTER_WAYS: true``
-     - CAP_STATES
-     - CAP_TIME
-     - deadlock (test case P1)
+     - 18,895
+     - 1 s
+     - deadlock after 26 steps (test case P1)
 
-Two further runs were made by hand and are not part of ``make model``. The
-race configuration with two operations per block found the Upgrade race of
-test case P4 in 25 steps after 1,406,374 states and 80 s, with the home
-answering an Upgrade with data whenever the block was not recorded in S. With
-the rules below it passed 16 million states in 500 s without an error and did
-not finish. The main configuration with load misses to addresses 0 and 2 and
-the race allowed passed with 6,690,219 states in 677 s.
+Further runs were made by hand and are not part of ``make model``. The race
+configuration with two operations per block found the Upgrade race of test
+case P4 in 25 steps after 1,406,374 states and 80 s, with the home answering
+an Upgrade with data whenever the block was not recorded in S and the block
+expecting the pinned way to hold the line in S. With rules 5 and 6 below it
+reached more than 16 million states in 500 s without an error and did not
+finish. The main configuration with dirty evictions and the race allowed, and
+loads of address 0 only, passed with 6,690,219 states in 677 s.
 
 Pipeline model
 --------------
@@ -281,7 +289,7 @@ longer choose way 1, and load misses and snoops go on.
      - empty
      - safety and liveness, no snoop answer limit
    * - latency
-     - as main
+     - 1 (the group of lines 0 and 1, or a load miss), no walk
      - no limit
      - empty
      - safety and the 12-cycle answer limit, no liveness
@@ -335,6 +343,9 @@ Properties
 Results
 ~~~~~~~
 
+The figures are from the same ``make model`` run as those of the message
+model.
+
 .. list-table::
    :header-rows: 1
 
@@ -345,33 +356,36 @@ Results
      - outcome
    * - main
      - none
-     - MMAIN_STATES
-     - MMAIN_TIME
+     - 123,582
+     - 46 s
      - no error, liveness holds
    * - latency
      - none
-     - MLAT_STATES
-     - MLAT_TIME
+     - 630,067
+     - 79 s
      - no error
    * - walk
      - none
-     - MWALK_STATES
-     - MWALK_TIME
+     - 24,050
+     - 8 s
      - no error, liveness holds
    * - walk, old rule
      - ``WALK_WAITS_IN_PIPELINE: true``
-     - MOLD_STATES
-     - MOLD_TIME
-     - liveness violated after 8 cycles (test case M5)
+     - 27,366
+     - 10 s
+     - liveness violated in a state 8 cycles from the start, from which
+       the empty state cannot be reached (test case M5)
    * - no empty slot after a fill
      - ``FILL_TAKES_TWO_SLOTS: false``, no liveness
-     - MSLOT_STATES
-     - MSLOT_TIME
-     - "op acts on a stale tag" (test case M1)
+     - 6,994
+     - under 1 s
+     - "op acts on a stale tag" after 6 cycles (test case M1)
 
-With the walk-old switch and the answer limit checked, the same trace stops
-earlier as a late snoop answer. ``PARK_SEES_UNLOCK: false`` is not run by
-``make model``, and its case M2 comes from analysis.
+The latency configuration with the walk allowed passed by hand with
+1,048,658 states in 354 s, over the budget, so ``make model`` runs it without
+the walk. With the walk-old switch and the answer limit checked, the trace of
+M5 stops earlier as a late snoop answer. ``PARK_SEES_UNLOCK: false`` is not
+run by ``make model``, and its case M2 comes from analysis.
 
 Rules decided in the models
 ---------------------------
@@ -448,14 +462,18 @@ The message model leaves out the AMO, the way walk, reconfiguration and
 epochs, narrow mode, groups of more than two lines, the ordinary prefetch
 issued while an earlier group is still locking, the transaction ids and the
 channel widths. Data is a current bit per copy rather than a value, so the
-values returned to loads are not checked. The main configuration gives each
-block one operation, so no block there upgrades a line that it loaded itself,
-and it loads only address 0. Loads of address 2 were cut to bring the run
-under five minutes; they add a second load target in filter set 0, which the
-groups on addresses 0, 2 and 4 already exercise. The race and dirty-start
-configurations use two blocks, so they show no three-block cycle. A group
-together with a load miss on one block is checked only by the hand run that
-did not finish (see the results), which is the largest gap the cut leaves.
+values returned to loads are not checked.
+
+The main configuration gives each block one operation, so no block there
+upgrades a line that it loaded itself. It loads only address 0 (loads of
+address 2 added about 4 percent to the states with two blocks), and it has no
+dirty evictions, so its blocks never write back. Those cuts brought it from
+over 4 million states to the figure above. Write-back races are checked only
+with two blocks (dirty start), so a three-block cycle through write-back
+buffers would be missed. The race and dirty-start configurations use two
+blocks, so they show no three-block cycle either. A group together with a
+load miss on one block is checked only by the hand run that did not finish
+(see the results), which is the largest gap the cuts leave.
 
 The pipeline model leaves out the AMO, probe operations (the sequencer reads
 the state directly when it decides to prefetch), the load ports and their
@@ -465,7 +483,8 @@ transfer, more than one MSHR of each kind, more than one ordinary write-back
 buffer, and groups after a walk. The liveness runs allow two snoops a run, so
 a deadlock that needs three snoops in flight at once would be missed there.
 The latency run allows unlimited snoops and checks the parking and overflow
-rules with them, but not progress. A home input and a core-side input never
+rules with them, but not progress, and it has one group choice and no walk,
+so the answer limit during a walk is checked only by the hand run above. A home input and a core-side input never
 arrive in the same cycle, which drops only coincidences between two outside
 events, each of which can still arrive one cycle apart.
 
