@@ -36,7 +36,7 @@ Units
      - combines the searches with the L1, replay decisions, miss hand-off
    * - ``hsb_l1``
      - tags, states, locks, pins, replacement, data banks
-     - load lookups, the maintenance pipeline, bank arbitration
+     - load lookups, the maintenance pipeline, bank arbitration, the way walk
    * - ``hsb_mshr``
      - MSHRs, write-back buffers, outbound data queue
      - the request, response, inbound and outbound data channels
@@ -234,8 +234,10 @@ Maintenance pipeline
 Every operation that reads coherence state and writes it later goes through
 one in-order pipeline in ``hsb_l1`` with its own tag copy. One operation
 enters a cycle, chosen by priority: a snoop from ``hsb_snp`` (new or
-replayed), a fill from ``hsb_mshr``, a request from ``hsb_grp``. A requester
-holds its valid and payload until ready.
+replayed), then a fill from ``hsb_mshr`` or a step of the way walk, then a
+request from ``hsb_grp``. A fill and a walk step take turns: a walk step that
+lost a slot to a fill enters ahead of the next fill. A requester holds its
+valid and payload until ready.
 
 * M0: the operation is chosen; its set's tags are read.
 * M1: the single decision stage. Tags are compared, and the state, lock and
@@ -253,8 +255,12 @@ data cycles (M2 read of the victim, M3 write of the new line, in that way's
 row). Every fill therefore takes two issue slots: no operation enters M0 in the
 cycle after a fill, so the fill's second access never collides with the next
 operation's. No operation waits inside the pipeline: a
-requester reserves what its operation needs (a write-back buffer for a fill,
-the reserved MSHR for an ordered request) before it asks.
+requester reserves what its operation needs (a write-back buffer for a walk
+step on a dirty line, the reserved MSHR and its buffer for an ordered request)
+before it asks. An ordinary fill never waits for a buffer. It carries one
+(``mshr_l1_fill_wb_valid`` with ``mshr_l1_fill_wb_index``) when one was free
+and no walk claimed the buffers as it issued, and without one it may only
+evict a clean line (see replacement below).
 
 Results:
 
@@ -266,7 +272,7 @@ Results:
   ``hsb_mshr`` sends the buffer's data as snoop data and cancels the
   write-back.
 * Fills: ``l1_mshr_fill_done_*`` is valid in M2: the MSHR id, whether it
-  allocated, and whether a dirty victim went to the reserved write-back buffer
+  allocated, and whether a dirty victim went to the fill's write-back buffer
   (with its line). The victim data comes on ``l1_rdata`` with destination
   victim and tag = write-back buffer index. A fill that does not allocate
   raises a notice. A fill of the reserved MSHR with ``mshr_l1_fill_lock``
@@ -297,8 +303,60 @@ port wins). A granted line is written and its state becomes M. A
 ``grp_l1_unlock`` pulse clears every lock bit at once.
 
 Replacement chooses among the enabled ways that are neither locked nor
-pinned (tree pseudo-LRU, updated on fills and hits of the maintenance
-pipeline). Invalid ways are taken first.
+pinned, and, for a fill that carries no write-back buffer, not dirty (tree
+pseudo-LRU, updated on fills and hits of the maintenance pipeline). Invalid
+ways are taken first. A fill that finds no such way completes without
+allocating and raises a notice. Its loads have already been answered.
+
+A fill can find its line already present. An ownership prefetch or an
+ordered request may be sent for a line held in S, or in E when a load fill
+installed it after the probe, and a group can lock and write an E line while
+the prefetch is outstanding. The fill is then handled by rule:
+
+* Line clean and unlocked: the grant data is written in place and the line
+  takes the granted state.
+* Line dirty or locked: the copy, its data and its state stay, and the grant
+  data is dropped. Such a grant is always in E, so the copy stays owned. A
+  locked install reads the copy as its merge data, as for a dataless grant.
+
+Either way the fill counts as allocated and raises no notice.
+
+Way walk
+--------
+
+The walk of way ``cfg_walk_way`` starts when ``cfg_walk_valid`` rises. The
+walk keeps a pending bit per set, all set at the start. From its second cycle
+on, every pending set whose line in the walked way is invalid is dropped at
+once, but only while the way is out of ``cfg_way_enable``. A fill chooses its
+way in M1 and its state shows from the next cycle, so a line installed under
+the old mask is never dropped unseen. Every other pending set is walked by
+one step through the maintenance pipeline, lowest set first, and its bit
+clears as the step enters.
+
+A step for a dirty line enters only while the walk holds a write-back buffer.
+The walk takes one free ordinary buffer at a time (``l1_mshr_walk_take`` with
+``mshr_l1_walk_spare_index``) while a dirty line is pending, and
+``l1_mshr_walk_claim`` keeps ordinary fills from taking buffers for the whole
+walk, so up to seven write-backs of the walk are in flight. In M1 the step
+reads the line's state again, because a snoop may have changed it since M0.
+An invalid line is left alone. A clean line is invalidated. A dirty line is
+invalidated and read in M2, and its data leaves on ``l1_rdata`` in M3 with
+destination victim and the buffer index as tag. Every valid line raises a
+notice.
+
+``l1_mshr_walk_res_*`` is valid in M2 for a step that held a buffer: the
+buffer index, whether it now holds a victim, and the line. A held buffer that
+no step needed is released on the same signals while no step is in the
+pipeline. A snoop in M1 behind a step in M2 matches the step's line and is
+answered from that buffer, and the buffer accepts the take in the cycle in
+which it receives the line. ``l1_walk_done`` pulses once no set is pending, no
+step is in the pipeline and no buffer is held.
+
+No lock phase or AMO runs during a walk, so no line of the walked way is
+locked or pinned. The checker of ``hsb_l1`` asserts that, and also that no
+fill installs a new line in the walked way, that no set is walked twice, that
+every dirty step carries a buffer, and that the way holds no valid line when
+``l1_walk_done`` pulses.
 
 Snoop handling
 --------------
@@ -320,10 +378,14 @@ MSHRs and write-back buffers
 An MSHR holds a line, its request kind, its waiting loads (up to four), the
 data beats received and, for an ordered request, the slot and pinned way.
 When the grant is complete it answers every waiting load on ``s_mret_*``, one
-a cycle, then reserves a write-back buffer (the reserved one for the reserved
-MSHR) and issues the fill into the pipeline. After the fill's result it
-sends CompAck through ``hsb_snp``, releases an unused buffer and frees. A Nack
-ends the MSHR at once with reason 7 to its waiting loads.
+a cycle, then issues the fill into the pipeline. An ordinary MSHR takes a free
+ordinary write-back buffer for the fill if there is one and no walk claims the
+buffers, and otherwise goes without. The reserved MSHR always uses the
+reserved buffer. After the fill's result it sends CompAck through
+``hsb_snp``, releases an unused buffer and frees. A Nack ends the MSHR at once
+with reason 7 to its waiting loads. Because no fill waits for a buffer, the
+completion acknowledgements of two blocks can never wait on each other
+through their write-back buffers.
 
 A write-back buffer receives a dirty victim, sends WriteBack, waits for the
 go-ahead and sends the two data beats, marked cancelled if a snoop took the
@@ -333,10 +395,12 @@ only while the reserved write-back buffer is free, and keeps that buffer for
 the fill until it has installed, so a lock phase never waits on a write-back
 that waits for another hart's completion.
 
-``hsb_mshr`` owns the outbound data queue: snoop data (from ``l1_rdata`` or a
-write-back buffer) goes before write-back data. ``mshr_snp_obq_high`` is high
-while the queue holds more than its threshold, chosen so that every accepted
-snoop still fits.
+``hsb_mshr`` owns the outbound data queue. Snoop data (from ``l1_rdata`` or a
+write-back buffer) goes before write-back data, except that a write-back that
+is waiting when a snoop line has been sent goes next, so write-backs get at
+least half of the beats under a snoop storm. The two beats of a line are never
+split. ``mshr_snp_obq_high`` is high while the queue holds more than its
+threshold, chosen so that every accepted snoop still fits.
 
 Group sequencer
 ---------------
