@@ -349,6 +349,15 @@ module hsb_l1_checker #(
   assert property (@(posedge clk) disable iff (rst) l1_walk_done |=> !l1_walk_done)
   else $error("walk done held for more than a cycle");
 
+  c_fill_keep :
+  cover property (@(posedge clk) disable iff (rst) m1_fill && fill_keep);
+  c_fill_without_buffer :
+  cover property (@(posedge clk) disable iff (rst) m1_fill && !fill_buffer && !fill_lock);
+  c_walk_dirty_step :
+  cover property (@(posedge clk) disable iff (rst) m1_walk && m1_walk_state == `HSB_ST_M);
+  c_walk_done :
+  cover property (@(posedge clk) disable iff (rst) l1_walk_done);
+
   // pipeline
   a_fill_two_slots :
   assert property (@(posedge clk) disable iff (rst)
