@@ -526,13 +526,16 @@ What the L2 side must guarantee
 * The block evicts clean lines (S or E) without a message, so the L2 side may
   still record the block as a holder. A snoop for such a line is answered
   SnpResp I.
-* The block may request a line that it still holds in S or E: an ordered
-  ReadUnique or Upgrade can follow a prefetch or a load fill that completed
-  after the lock attempt failed, and a ReadShared can follow a silent
-  eviction. The block never requests a line that it holds in M. The L2 side
-  answers such a request without snooping the requesting block: a data grant
-  for ReadShared, ReadUnique and ReadUniquePrefetch, and a dataless grant for
-  an Upgrade while the block is still recorded as a holder.
+* The block may request a line that it still holds. A ReadUniquePrefetch can
+  leave for a line that a load fill installed after the sequencer's probe,
+  and the group can then lock and write that line while the prefetch is
+  outstanding. A ReadShared can follow a silent eviction. The L2 side answers
+  such a request without snooping the requesting block: a data grant for
+  ReadShared, ReadUnique and ReadUniquePrefetch, and a dataless grant for an
+  Upgrade while the block is still recorded as a holder. When the grant finds
+  the line present, the block keeps a dirty or locked copy and drops the grant
+  data, and otherwise writes the grant data in place with the granted state.
+  In both cases it sends CompAck and raises no notice.
 
 Races on one line
 ~~~~~~~~~~~~~~~~~
@@ -769,8 +772,8 @@ Write-back budget
 A change must be done within 2,000 cycles of the write, under full store and
 snoop traffic. Up to one dirty line per set of the disabled way has to be
 written back. While a walk runs it takes the write-back buffers that ordinary
-fills would use, so up to ``WB_BUFFERS`` of its write-backs are in flight at
-once, and a fill whose victim is dirty then takes a clean or invalid way or
+fills would use, so up to ``WB_BUFFERS - 1`` of its write-backs are in flight
+at once (the last buffer stays with the ordered request), and a fill whose victim is dirty then takes a clean or invalid way or
 completes without allocating. A walk step enters the maintenance pipeline only
 with its write-back buffer reserved.
 
