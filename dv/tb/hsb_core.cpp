@@ -34,7 +34,7 @@ void Core::reset_state() {
 }
 
 bool Core::idle() const {
-  if (!rob.empty() || !fences_waiting.empty() || amo_waiting) return false;
+  if (pending || !rob.empty() || !fences_waiting.empty() || amo_waiting) return false;
   for (bool busy : tag_busy)
     if (busy) return false;
   for (int p = 0; p < kLoadPorts; ++p)
@@ -131,6 +131,7 @@ void Core::sample(uint64_t cycle) {
       return;
     }
     fences_waiting.pop_front();
+    if (final_fence_sent && !pending && rob.empty() && fences_waiting.empty()) drained = true;
     harness->progress();
   }
   if (top->s_amo_resp_valid) {

@@ -342,7 +342,7 @@ bool Harness::run() {
         bool done = true;
         for (int c = 0; c < kCores; ++c) {
           if (!cores[c].running) continue;
-          done = done && !in_reset[c] && cores[c].final_fence_sent && cores[c].idle();
+          done = done && !in_reset[c] && cores[c].drained && cores[c].idle();
         }
         for (auto& fw : firmware) done = done && fw.idle();
         if (done && home.quiet()) {
