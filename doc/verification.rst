@@ -36,6 +36,9 @@ Harness
      - clocking, reset schedule, APB firmware, run phases and watchdog
    * - ``dv/tb/hsb_tests.cpp``
      - the test list
+   * - ``dv/tb/hsb_path_tests.cpp``
+     - store-path tests on cold lines, full write-back buffers and grants to
+       lines that are still held
    * - ``dv/tb/hsb_main.cpp``
      - runner: one named test, a list, or all tests, each in its own process
 
@@ -90,6 +93,20 @@ Every channel gets random latency, random ready on ``m_req_ready``,
 snoops. Messages from one block reach the home node in the order the block
 sent them. A test may also ask the home node for snoops of its own, at a
 random rate or as many as the block accepts.
+
+A test can make the home node hold the go-ahead of one core's WriteBack
+until every CompAck that another named core owes at that moment has arrived.
+The interface allows this, because it bounds the go-ahead latency only for
+reconfiguration. A block that makes a fill wait for a write-back buffer can
+then hang with another block, each waiting for the other's CompAck.
+
+The home node also records, for each block, the lines that a completed grant
+installed and that no notice, snoop answered with final state I or WriteBack
+has removed since. A line counts as installed at the CompAck of its grant,
+unless a notice for it came between the grant and the CompAck. A data grant
+delivered for such a line, with no such event up to its CompAck, is a fill
+that found its line present, and every log counts it under the cover point
+"fill to a line already present" with the request that it answered.
 
 When a block is reset, the home node first takes in the messages already
 accepted from it, answers its open snoops as SnpResp I, ends its requests and
@@ -350,6 +367,29 @@ reported as known and not counted.
        MODE, DRAIN_TIMER and WATERMARK changed before it; an APB read started
        during each reset must complete in the first cycle after it, and
        ``s_apb_pready`` must stay low while ``rst`` is high
+     - both
+   * - ``copy_stream_cold``
+     - each core copies a warm ring of 64 source lines into 1,000 destination
+       lines of its own that no block holds, one 8-byte load and one 8-byte
+       store a word, with every home message 20 cycles late and no
+       backpressure. The home node records how each destination line was
+       first granted in E. Fails if more than half of the lines came by
+       ordered ReadUnique or Upgrade. Reports the split and the committed
+       stores a cycle (from the 1,000th to the 7,000th store, lowest core)
+     - both
+   * - ``fill_no_wb_buffer``
+     - cores 0 and 1 store to 24 lines in each of four sets and load other
+       lines of the same sets, so fills evict dirty lines, while the home node
+       holds the go-aheads of each one's WriteBacks behind the other's
+       CompAcks (home latency 16 cycles). Cores 2 and 3 run store buffering
+       on two shared lines. Requires a held go-ahead and, on both cores, every
+       ordinary write-back buffer busy at once
+     - both
+   * - ``fill_line_present``
+     - core 0 builds groups over four shared lines and loads their other
+       words, cores 1 and 2 store to the same lines, core 3 reads them, and
+       half of the ReadShared grants are in S. Requires a data grant to a line
+       that the block still holds, and reports the count per request
      - both
 
 Store streams

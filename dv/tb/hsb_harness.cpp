@@ -232,6 +232,7 @@ void Harness::tick() {
     }
     firmware[c].sample(tops[c], cycle);
     cores[c].sample(cycle);
+    if (tops[c]->s_notice_valid) home.on_notice(c, tops[c]->s_notice_line);
     home.sample(c, tops[c], cycle);
   }
   check_assertions();
@@ -338,7 +339,7 @@ bool Harness::run() {
         break;
       }
       case Phase::Collect:
-        if (home.quiet()) {
+        if (home.quiet() && !home.collect_more(cycle)) {
           for (int c = 0; c < kCores; ++c) read_counters(c);
           phase = Phase::Read;
         }

@@ -21,6 +21,11 @@ const char* txn_name(HomeTxn::Type type) {
 
 std::string who(int core) { return "core " + std::to_string(core) + ": "; }
 
+const char* request_name(int opcode) {
+  static const char* names[5] = {"ReadShared", "ReadUnique", "Upgrade", "ReadUniquePrefetch", "WriteBack"};
+  return names[std::min(std::max(opcode, 0), 4)];
+}
+
 }  // namespace
 
 Line& Home::mem(uint64_t line) {
@@ -57,11 +62,18 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
       if (entry.second.line == line)
         harness->fail(who(core) + "second transaction on line " + hex(line) + " while id " + std::to_string(entry.first) +
                       " is outstanding");
+    if (wb) line_lost(core, line);
     BlockTxn record;
     record.opcode = opcode;
     record.line = line;
     record.start_cycle = cycle;
     port.txns[id] = record;
+    if (wb) {
+      size_t ordinary = 0;
+      for (auto& entry : port.txns)
+        if (entry.second.opcode == 4 && entry.first < kMshrs + kWbBuffers - 1) ordinary++;
+      port.most_ordinary_writebacks = std::max(port.most_ordinary_writebacks, ordinary);
+    }
     InMsg msg;
     msg.channel = kReq;
     msg.opcode = opcode;
@@ -95,10 +107,23 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     int state = static_cast<int>(srsp_payload[2]);
     if (opcode == 3) {
       auto it = port.txns.find(id);
-      if (it == port.txns.end() || !it->second.granted)
+      if (it == port.txns.end() || !it->second.granted) {
         harness->fail(who(core) + "CompAck for id " + std::to_string(id) + " without a grant");
-      else
+      } else {
+        bool lost = port.lost_since_grant.count(id) != 0;
+        auto present = port.present_at_grant.find(id);
+        if (present != port.present_at_grant.end() && present->second && !lost) {
+          port.fills_to_present_line++;
+          harness->cover[std::string("fill to a line already present, ") + request_name(it->second.opcode)]++;
+        }
+        if (lost)
+          port.installed.erase(it->second.line);
+        else
+          port.installed.insert(it->second.line);
+        port.present_at_grant.erase(id);
+        port.lost_since_grant.erase(id);
         port.txns.erase(it);
+      }
     } else {
       auto it = port.snoops.find(id);
       if (it == port.snoops.end() || !it->second.accepted || it->second.responded) {
@@ -125,6 +150,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
           for (auto& entry : port.txns)
             if (entry.second.opcode == 4 && entry.second.line == snoop.line) entry.second.snooped_with_data = true;
         }
+        if (opcode < 2 && state == 0) line_lost(core, snoop.line);
         if (opcode == 2) port.snoops_nacked++;
         else port.snoops_answered++;
         harness->cover[std::string("snoop response ") + std::to_string(opcode) + " to snoop " + std::to_string(snoop.opcode)]++;
@@ -206,7 +232,11 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     OutMsg& msg = port.rsp.front();
     auto it = port.txns.find(msg.id);
     if (it != port.txns.end()) {
-      if (msg.opcode == 0) it->second.granted = true;
+      if (msg.opcode == 0) {
+        it->second.granted = true;
+        port.present_at_grant[msg.id] = false;
+        port.lost_since_grant.erase(msg.id);
+      }
       if (msg.opcode == 1) {
         if (it->second.opcode == 3) {
           port.nacked_prefetches.push_back({it->second.line, it->second.start_cycle, cycle});
@@ -223,7 +253,11 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     OutMsg& msg = port.rdat.front();
     if (msg.beat == 1) {
       auto it = port.txns.find(msg.id);
-      if (it != port.txns.end()) it->second.granted = true;
+      if (it != port.txns.end()) {
+        it->second.granted = true;
+        port.present_at_grant[msg.id] = port.installed.count(it->second.line) != 0;
+        port.lost_since_grant.erase(msg.id);
+      }
     }
     port.rdat.pop_front();
     port.rdat_valid = false;
@@ -425,7 +459,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         break;
       case HomeTxn::Type::WriteBack:
         txn.waiting_data = true;
-        send_rsp(txn.core, 2, txn.id, cycle);
+        if (!hold_goahead(txn)) send_rsp(txn.core, 2, txn.id, cycle);
         return;
       case HomeTxn::Type::Evict:
         if (txn.back_invalidation) txn.evict_targets = entry.holders;
@@ -448,6 +482,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
       bool alone = (entry.holders & ~bit) == 0;
       bool exclusive = alone && !rng.chance(config.grant_shared_rate);
       send_data(txn.core, txn.id, exclusive ? 1 : 0, data, cycle);
+      if (on_grant) on_grant(txn.core, txn.line, txn.type, exclusive ? 1 : 0);
       if (exclusive) {
         entry.owner = txn.core;
         entry.holders = bit;
@@ -469,6 +504,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
       [[fallthrough]];
     case HomeTxn::Type::ReadUnique:
       send_data(txn.core, txn.id, 1, data, cycle);
+      if (on_grant) on_grant(txn.core, txn.line, txn.type, 1);
       entry.owner = txn.core;
       entry.holders = bit;
       txn.waiting_ack = true;
@@ -482,6 +518,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         upgrades_with_data++;
         harness->cover["upgrade answered with data"]++;
       }
+      if (on_grant) on_grant(txn.core, txn.line, txn.type, 1);
       entry.owner = txn.core;
       entry.holders = bit;
       txn.waiting_ack = true;
@@ -616,6 +653,7 @@ void Home::step(uint64_t cycle) {
       deliver(core, msg, cycle);
     }
   }
+  release_goaheads(cycle);
 
   // oldest front request first, so filter entries are granted in arrival order
   std::vector<std::pair<int, uint64_t>> lines;
@@ -715,6 +753,9 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.req_hold = port.srsp_hold = port.wdat_hold = false;
   port.wdat_beat = 0;
   port.txns.clear();
+  port.installed.clear();
+  port.present_at_grant.clear();
+  port.lost_since_grant.clear();
   port.in_reset = true;
 
   // unanswered snoops count as SnpResp I
@@ -771,9 +812,26 @@ void Home::home_reset(uint64_t cycle) {
   pending_lines.clear();
 }
 
-void Home::collect_all(uint64_t cycle) {
-  for (auto& entry : dir)
-    if (entry.second.holders) start_evict(entry.first, 1, entry.second.holders, cycle);
+void Home::collect_all(uint64_t cycle) { collect_more(cycle); }
+
+// a block has 256 snoop ids, so lines are collected in rounds of at most 256 per block
+bool Home::collect_more(uint64_t cycle) {
+  std::array<int, kCores> budget;
+  budget.fill(256);
+  bool started = false;
+  for (auto& entry : dir) {
+    uint32_t holders = entry.second.holders;
+    if (!holders) continue;
+    bool fits = true;
+    for (int c = 0; c < kCores; ++c)
+      if ((holders & (1u << c)) && budget[c] == 0) fits = false;
+    if (!fits) continue;
+    for (int c = 0; c < kCores; ++c)
+      if (holders & (1u << c)) budget[c]--;
+    start_evict(entry.first, 1, holders, cycle);
+    started = true;
+  }
+  return started;
 }
 
 bool Home::quiet() const {
@@ -788,6 +846,7 @@ bool Home::quiet() const {
 std::string Home::describe() const {
   std::ostringstream out;
   out << "home: " << txns.size() << " transactions";
+  if (!held_goaheads.empty()) out << ", " << held_goaheads.size() << " write-back go-aheads held";
   int shown = 0;
   for (auto& entry : txns) {
     const HomeTxn& txn = entry.second;
@@ -802,4 +861,52 @@ std::string Home::describe() const {
         << port.rdat.size() << "/" << port.snp.size() << " block txns " << port.txns.size();
   }
   return out.str();
+}
+
+// the go-ahead waits for every CompAck that the named cores owe when the write-back is ready
+bool Home::hold_goahead(const HomeTxn& txn) {
+  HeldGoAhead held;
+  held.key = txn.key;
+  for (auto& pair : config.goahead_behind_ack) {
+    if (pair.first != txn.core) continue;
+    for (auto& entry : txns)
+      if (entry.second.core == pair.second && entry.second.waiting_ack) held.acks.insert(entry.first);
+  }
+  if (held.acks.empty()) return false;
+  held_goaheads.push_back(held);
+  goaheads_held++;
+  harness->cover["write-back go-ahead held behind another core's CompAck"]++;
+  return true;
+}
+
+void Home::release_goaheads(uint64_t cycle) {
+  for (size_t i = 0; i < held_goaheads.size();) {
+    HeldGoAhead& held = held_goaheads[i];
+    for (auto it = held.acks.begin(); it != held.acks.end();) {
+      auto other = txns.find(*it);
+      if (other == txns.end() || !other->second.waiting_ack)
+        it = held.acks.erase(it);
+      else
+        ++it;
+    }
+    auto wb = txns.find(held.key);
+    bool gone = wb == txns.end() || wb->second.aborted;
+    if (!gone && !held.acks.empty()) {
+      ++i;
+      continue;
+    }
+    if (!gone) send_rsp(wb->second.core, 2, wb->second.id, cycle);
+    held_goaheads.erase(held_goaheads.begin() + static_cast<long>(i));
+  }
+}
+
+void Home::line_lost(int core, uint64_t line) {
+  Port& port = ports[core];
+  port.installed.erase(line);
+  for (auto& entry : port.txns)
+    if (entry.second.line == line && entry.second.opcode != 4) port.lost_since_grant.insert(entry.first);
+}
+
+void Home::on_notice(int core, uint64_t line) {
+  if (!ports[core].in_reset) line_lost(core, line);
 }

@@ -115,8 +115,10 @@ int main(int argc, char** argv) {
   }
   Verilated::commandArgs(argc, argv);
 
+  std::vector<TestCase> every = all_tests();
+  for (TestCase& test : path_tests()) every.push_back(test);
   std::vector<TestCase> tests;
-  for (TestCase& test : all_tests())
+  for (TestCase& test : every)
     if (names.empty() || std::find(names.begin(), names.end(), test.name) != names.end()) tests.push_back(test);
   if (list) {
     for (TestCase& test : tests) std::cout << test.name << " " << test.seed << "\n";

@@ -186,6 +186,8 @@ struct HomeConfig {
   int storm_core = -1;
   std::vector<uint64_t> snoop_lines;
   uint64_t upgrade_extra_delay = 0;
+  // write-back core and acknowledging core: go-aheads of the first wait for the CompAcks that the second owes
+  std::vector<std::pair<int, int>> goahead_behind_ack;
 };
 
 struct BlockTxn {
@@ -267,6 +269,11 @@ struct InMsg {
   Line data{};
 };
 
+struct HeldGoAhead {
+  int key = -1;
+  std::set<int> acks;
+};
+
 struct NackedPrefetch {
   uint64_t line = 0;
   uint64_t request_cycle = 0;
@@ -313,6 +320,12 @@ struct Port {
   uint64_t snoops_nacked = 0;
   uint64_t srsp_stall_cycles = 0;
   std::deque<NackedPrefetch> nacked_prefetches;
+  // lines that a completed fill installed and that no notice, snoop or write-back has removed since
+  std::set<uint64_t> installed;
+  std::map<int, bool> present_at_grant;
+  std::set<int> lost_since_grant;
+  uint64_t fills_to_present_line = 0;
+  size_t most_ordinary_writebacks = 0;
 };
 
 class Home {
@@ -332,6 +345,8 @@ class Home {
   uint64_t upgrades_with_data = 0;
   uint64_t cancelled_writebacks = 0;
   uint64_t requests_waited = 0;
+  uint64_t goaheads_held = 0;
+  std::function<void(int core, uint64_t line, HomeTxn::Type type, int state)> on_grant;
 
   Line& mem(uint64_t line);
   void sample(int core, Vhsb_top* top, uint64_t cycle);
@@ -341,8 +356,10 @@ class Home {
   void home_reset(uint64_t cycle);
   int start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle, bool back_invalidation = false);
   void collect_all(uint64_t cycle);
+  bool collect_more(uint64_t cycle);
   bool quiet() const;
   std::string describe() const;
+  void on_notice(int core, uint64_t line);
 
  private:
   uint64_t latency();
@@ -361,6 +378,10 @@ class Home {
   std::set<uint64_t> pending_lines;
   std::map<int, int> set_back_invalidation;
   std::set<int> refused_sets;
+  std::vector<HeldGoAhead> held_goaheads;
+  bool hold_goahead(const HomeTxn& txn);
+  void release_goaheads(uint64_t cycle);
+  void line_lost(int core, uint64_t line);
 };
 
 // transaction-level tso reference
@@ -551,5 +572,6 @@ struct TestCase {
 std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
+std::vector<TestCase> path_tests();
 std::string hex(uint64_t v);
 uint64_t amo_compute(int op, int size, uint64_t old_value, uint64_t operand);
