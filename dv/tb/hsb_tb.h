@@ -181,13 +181,13 @@ struct HomeConfig {
   int min_latency = 1;
   int max_latency = 12;
   double grant_shared_rate = 0.2;
+  // write-back core and acknowledging core: go-aheads of the first wait for the CompAcks that the second owes
+  std::vector<std::pair<int, int>> goahead_behind_ack;
   double snoop_rate = 0.0;
   bool snoop_storm = false;
   int storm_core = -1;
   std::vector<uint64_t> snoop_lines;
   uint64_t upgrade_extra_delay = 0;
-  // write-back core and acknowledging core: go-aheads of the first wait for the CompAcks that the second owes
-  std::vector<std::pair<int, int>> goahead_behind_ack;
 };
 
 struct BlockTxn {
@@ -313,6 +313,12 @@ struct Port {
   bool wdat_cancel = false;
   uint8_t wdat_first[32]{};
   bool in_reset = false;
+  // lines that a completed fill installed and that no notice, snoop or write-back has removed since
+  std::set<uint64_t> installed;
+  std::map<int, bool> present_at_grant;
+  std::set<int> lost_since_grant;
+  uint64_t fills_to_present_line = 0;
+  size_t most_ordinary_writebacks = 0;
   // snoop latency
   uint64_t max_snoop_latency = 0;
   uint64_t max_snoop_latency_ready = 0;
@@ -320,12 +326,6 @@ struct Port {
   uint64_t snoops_nacked = 0;
   uint64_t srsp_stall_cycles = 0;
   std::deque<NackedPrefetch> nacked_prefetches;
-  // lines that a completed fill installed and that no notice, snoop or write-back has removed since
-  std::set<uint64_t> installed;
-  std::map<int, bool> present_at_grant;
-  std::set<int> lost_since_grant;
-  uint64_t fills_to_present_line = 0;
-  size_t most_ordinary_writebacks = 0;
 };
 
 class Home {
@@ -340,13 +340,13 @@ class Home {
   std::map<int, HomeTxn> txns;
   int next_key = 1;
   uint64_t completed_txns = 0;
+  uint64_t goaheads_held = 0;
+  std::function<void(int core, uint64_t line, HomeTxn::Type type, int state)> on_grant;
   uint64_t back_invalidations = 0;
   uint64_t nacks_forwarded = 0;
   uint64_t upgrades_with_data = 0;
   uint64_t cancelled_writebacks = 0;
   uint64_t requests_waited = 0;
-  uint64_t goaheads_held = 0;
-  std::function<void(int core, uint64_t line, HomeTxn::Type type, int state)> on_grant;
 
   Line& mem(uint64_t line);
   void sample(int core, Vhsb_top* top, uint64_t cycle);
@@ -569,9 +569,9 @@ struct TestCase {
   bool large_only = false;
 };
 
+std::vector<TestCase> path_tests();
 std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
-std::vector<TestCase> path_tests();
 std::string hex(uint64_t v);
 uint64_t amo_compute(int op, int size, uint64_t old_value, uint64_t operand);
