@@ -36,11 +36,11 @@ Harness
      - clocking, reset schedule, APB firmware, run phases and watchdog
    * - ``dv/tb/hsb_tests.cpp``
      - the test list
+   * - ``dv/tb/hsb_main.cpp``
+     - runner: one named test, a list, or all tests, each in its own process
    * - ``dv/tb/hsb_path_tests.cpp``
      - store-path tests on cold lines, full write-back buffers and grants to
        lines that are still held
-   * - ``dv/tb/hsb_main.cpp``
-     - runner: one named test, a list, or all tests, each in its own process
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
