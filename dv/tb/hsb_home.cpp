@@ -863,17 +863,19 @@ std::string Home::describe() const {
   return out.str();
 }
 
-// the go-ahead waits for every CompAck that the named cores owe when the write-back is ready
-bool Home::hold_goahead(const HomeTxn& txn) {
-  HeldGoAhead held;
-  held.key = txn.key;
+// the go-ahead waits while a named other core owes a CompAck
+bool Home::goahead_blocked(int core) const {
   for (auto& pair : config.goahead_behind_ack) {
-    if (pair.first != txn.core) continue;
+    if (pair.first != core) continue;
     for (auto& entry : txns)
-      if (entry.second.core == pair.second && entry.second.waiting_ack) held.acks.insert(entry.first);
+      if (entry.second.core == pair.second && entry.second.waiting_ack) return true;
   }
-  if (held.acks.empty()) return false;
-  held_goaheads.push_back(held);
+  return false;
+}
+
+bool Home::hold_goahead(const HomeTxn& txn) {
+  if (!goahead_blocked(txn.core)) return false;
+  held_goaheads.push_back(txn.key);
   goaheads_held++;
   harness->cover["write-back go-ahead held behind another core's CompAck"]++;
   return true;
@@ -881,17 +883,9 @@ bool Home::hold_goahead(const HomeTxn& txn) {
 
 void Home::release_goaheads(uint64_t cycle) {
   for (size_t i = 0; i < held_goaheads.size();) {
-    HeldGoAhead& held = held_goaheads[i];
-    for (auto it = held.acks.begin(); it != held.acks.end();) {
-      auto other = txns.find(*it);
-      if (other == txns.end() || !other->second.waiting_ack)
-        it = held.acks.erase(it);
-      else
-        ++it;
-    }
-    auto wb = txns.find(held.key);
+    auto wb = txns.find(held_goaheads[i]);
     bool gone = wb == txns.end() || wb->second.aborted;
-    if (!gone && !held.acks.empty()) {
+    if (!gone && goahead_blocked(wb->second.core)) {
       ++i;
       continue;
     }

@@ -19,6 +19,7 @@ constexpr uint64_t kFillCoreStride = 0x10000;
 constexpr uint64_t kFillLoadOffset = 0x8000;
 constexpr int kFillSets = 4;
 constexpr int kFillLinesPerSet = 24;
+constexpr int kFillRoundLines = 4;
 constexpr int kFillLatency = 16;
 
 constexpr uint64_t kPresentBase = 0x18000;
@@ -246,26 +247,26 @@ TestConfig fill_no_wb_buffer(const std::string& name, uint64_t seed) {
     fixed_latency(h, kFillLatency);
     h.home.config.filter_ways = 32;
 
-    // cores 0 and 1 each hold go-aheads of the other behind their own CompAcks
+    // go-aheads of cores 0 and 1 wait while the other one owes a CompAck
     h.home.config.goahead_behind_ack = {{0, 1}, {1, 0}};
     for (int c = 0; c < 2; ++c) {
       std::vector<Instr> body;
-      for (int i = 0; i < kFillLinesPerSet; ++i) {
-        for (int set = 0; set < kFillSets; ++set) {
-          uint64_t line = fill_line(c, set, i, false);
-          h.checker.add_lines(Pool::Private, {line});
-          h.checker.private_owner[line] = c;
-          body.push_back(store((line << 6) + 8 * static_cast<uint64_t>(i % 8), line * 8 + static_cast<uint64_t>(i)));
-        }
-        uint64_t read = fill_line(c, i % kFillSets, i, true);
-        h.checker.add_lines(Pool::Private, {read});
-        h.checker.private_owner[read] = c;
-        body.push_back(load((read << 6) + 8 * static_cast<uint64_t>(i % 8)));
+      for (int round = 0; round < kFillLinesPerSet / kFillRoundLines; ++round) {
+        for (bool for_load : {false, true})
+          for (int k = 0; k < kFillRoundLines; ++k)
+            for (int set = 0; set < kFillSets; ++set) {
+              int index = round * kFillRoundLines + k;
+              uint64_t line = fill_line(c, set, index, for_load);
+              h.checker.add_lines(Pool::Private, {line});
+              h.checker.private_owner[line] = c;
+              uint64_t addr = (line << 6) + 8 * static_cast<uint64_t>(round % 8);
+              body.push_back(for_load ? load(addr) : store(addr, line * 8 + static_cast<uint64_t>(round)));
+            }
       }
       h.cores[c].generator = repeat(body, 100000);
     }
 
-    // store buffering between cores 2 and 3 on lines of other sets
+    // store buffering between cores 2 and 3
     uint64_t x = kPresentBase + 0x40;
     uint64_t y = kPresentBase + 0x45;
     h.checker.add_lines(Pool::Shared, {x, y});

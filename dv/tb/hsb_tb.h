@@ -181,7 +181,7 @@ struct HomeConfig {
   int min_latency = 1;
   int max_latency = 12;
   double grant_shared_rate = 0.2;
-  // write-back core and acknowledging core: go-aheads of the first wait for the CompAcks that the second owes
+  // write-back core and acknowledging core: go-aheads of the first wait while the second owes a CompAck
   std::vector<std::pair<int, int>> goahead_behind_ack;
   double snoop_rate = 0.0;
   bool snoop_storm = false;
@@ -267,11 +267,6 @@ struct InMsg {
   int kind = 0;
   bool cancel = false;
   Line data{};
-};
-
-struct HeldGoAhead {
-  int key = -1;
-  std::set<int> acks;
 };
 
 struct NackedPrefetch {
@@ -378,7 +373,8 @@ class Home {
   std::set<uint64_t> pending_lines;
   std::map<int, int> set_back_invalidation;
   std::set<int> refused_sets;
-  std::vector<HeldGoAhead> held_goaheads;
+  std::vector<int> held_goaheads;
+  bool goahead_blocked(int core) const;
   bool hold_goahead(const HomeTxn& txn);
   void release_goaheads(uint64_t cycle);
   void line_lost(int core, uint64_t line);
