@@ -94,11 +94,11 @@ snoops. Messages from one block reach the home node in the order the block
 sent them. A test may also ask the home node for snoops of its own, at a
 random rate or as many as the block accepts.
 
-A test can make the home node hold the go-ahead of one core's WriteBack
-until every CompAck that another named core owes at that moment has arrived.
-The interface allows this, because it bounds the go-ahead latency only for
-reconfiguration. A block that makes a fill wait for a write-back buffer can
-then hang with another block, each waiting for the other's CompAck.
+A test can make the home node hold the go-aheads of one core's WriteBacks
+for as long as another named core owes a CompAck. The interface allows this,
+because it bounds the go-ahead latency only for reconfiguration. A block that
+makes a fill wait for a write-back buffer can then hang with another block,
+each waiting for the other's CompAck.
 
 The home node also records, for each block, the lines that a completed grant
 installed and that no notice, snoop answered with final state I or WriteBack
@@ -372,18 +372,20 @@ reported as known and not counted.
      - each core copies a warm ring of 64 source lines into 1,000 destination
        lines of its own that no block holds, one 8-byte load and one 8-byte
        store a word, with every home message 20 cycles late and no
-       backpressure. The home node records how each destination line was
-       first granted in E. Fails if more than half of the lines came by
+       backpressure. The home node records by which request each destination
+       line was first installed in E at its block (a grant whose CompAck no
+       notice preceded). Fails if more than half of the lines came by
        ordered ReadUnique or Upgrade. Reports the split and the committed
        stores a cycle (from the 1,000th to the 7,000th store, lowest core)
      - both
    * - ``fill_no_wb_buffer``
-     - cores 0 and 1 store to 24 lines in each of four sets and load other
-       lines of the same sets, so fills evict dirty lines, while the home node
-       holds the go-aheads of each one's WriteBacks behind the other's
-       CompAcks (home latency 16 cycles). Cores 2 and 3 run store buffering
-       on two shared lines. Requires a held go-ahead and, on both cores, every
-       ordinary write-back buffer busy at once
+     - cores 0 and 1 each repeat six rounds over four sets. A round stores
+       to four new lines of every set and then loads four other new lines of
+       every set, so the loads evict the dirty lines of the round before. The
+       home node holds the go-aheads of each of the two cores while the other
+       owes a CompAck, and every message takes 16 cycles. Cores 2 and 3 run
+       store buffering on two shared lines. Requires a held go-ahead and, on
+       both cores, every ordinary write-back buffer busy at once
      - both
    * - ``fill_line_present``
      - core 0 builds groups over four shared lines and loads their other
@@ -444,12 +446,15 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
    * - build
      - passed
      - failed
+     - known failures
    * - large, every test
-     - 43
+     - 45
      - 0
+     - 1
    * - small, every test
-     - 43
+     - 45
      - 0
+     - 1
 
 A block sends ReadUniquePrefetch mainly after a lock of its group has
 failed, for the group's other lines that it does not own. The DR5 tests
@@ -471,6 +476,23 @@ whose ordered request was still installing, and its clean grant later
 overwrote the line that the group had written. A load that cannot join the
 open transaction of its line now replays, and ``reset_all`` passes on both
 builds.
+
+``fill_no_wb_buffer`` hangs on both builds, and the watchdog ends it at
+cycle 30,245 (large) and 30,189 (small). Cores 0 and 1 stop after about 200
+stores each. Both blocks then have seven WriteBacks waiting for their
+go-aheads and a granted fill waiting for a write-back buffer, so neither
+sends the CompAck that the other's go-aheads wait for. The test is a known
+failure until a fill no longer waits for a write-back buffer.
+
+``copy_stream_cold`` passes on both builds. A group that follows a failed lock
+prefetches its lines, and in a cold stream nearly every group follows one, so
+3,839 of the 4,000 destination lines (large) and 3,976 (small) were first
+installed by ReadUniquePrefetch and the rest by ordered ReadUnique.
+
+``fill_line_present`` reaches a data grant to a line that the block still
+holds 40 times in the large build (14 ordered ReadUnique, 26
+ReadUniquePrefetch) and 36 times in the small one (10 and 26). Every log
+gives the same count for its own test.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -502,6 +524,10 @@ cores.
      - none
      - 0.571
      - 0.444
+   * - ``copy_stream_cold``
+     - none
+     - 0.397
+     - 0.208
    * - ``write_count_groups``
      - at least 8 stores a write
      - 31.7

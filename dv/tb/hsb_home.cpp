@@ -120,6 +120,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
           port.installed.erase(it->second.line);
         else
           port.installed.insert(it->second.line);
+        if (!lost && on_install) on_install(core, it->second.line, it->second.opcode, port.granted_state[id]);
         port.present_at_grant.erase(id);
         port.lost_since_grant.erase(id);
         port.txns.erase(it);
@@ -234,6 +235,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     if (it != port.txns.end()) {
       if (msg.opcode == 0) {
         it->second.granted = true;
+        port.granted_state[msg.id] = 1;
         port.present_at_grant[msg.id] = false;
         port.lost_since_grant.erase(msg.id);
       }
@@ -255,6 +257,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
       auto it = port.txns.find(msg.id);
       if (it != port.txns.end()) {
         it->second.granted = true;
+        port.granted_state[msg.id] = msg.state;
         port.present_at_grant[msg.id] = port.installed.count(it->second.line) != 0;
         port.lost_since_grant.erase(msg.id);
       }
@@ -482,7 +485,6 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
       bool alone = (entry.holders & ~bit) == 0;
       bool exclusive = alone && !rng.chance(config.grant_shared_rate);
       send_data(txn.core, txn.id, exclusive ? 1 : 0, data, cycle);
-      if (on_grant) on_grant(txn.core, txn.line, txn.type, exclusive ? 1 : 0);
       if (exclusive) {
         entry.owner = txn.core;
         entry.holders = bit;
@@ -504,7 +506,6 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
       [[fallthrough]];
     case HomeTxn::Type::ReadUnique:
       send_data(txn.core, txn.id, 1, data, cycle);
-      if (on_grant) on_grant(txn.core, txn.line, txn.type, 1);
       entry.owner = txn.core;
       entry.holders = bit;
       txn.waiting_ack = true;
@@ -518,7 +519,6 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         upgrades_with_data++;
         harness->cover["upgrade answered with data"]++;
       }
-      if (on_grant) on_grant(txn.core, txn.line, txn.type, 1);
       entry.owner = txn.core;
       entry.holders = bit;
       txn.waiting_ack = true;
@@ -756,6 +756,7 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.installed.clear();
   port.present_at_grant.clear();
   port.lost_since_grant.clear();
+  port.granted_state.clear();
   port.in_reset = true;
 
   // unanswered snoops count as SnpResp I

@@ -6,6 +6,7 @@
 namespace {
 
 constexpr uint64_t kCopySourceBase = 0x60000;
+constexpr uint64_t kCopySourceStride = 0x1000;
 constexpr uint64_t kCopyDestBase = 0x80000;
 constexpr uint64_t kCopyCoreStride = 0x10000;
 constexpr int kCopySourceLines = 64;
@@ -94,7 +95,7 @@ struct CopyCore {
 struct CopyRun {
   std::array<CopyCore, kCores> cores;
   std::unordered_map<uint64_t, int> dest_owner;
-  std::unordered_map<uint64_t, HomeTxn::Type> arrival;
+  std::unordered_map<uint64_t, int> arrival;
 
   double rate(int core) const {
     const CopyCore& s = cores[core];
@@ -103,7 +104,7 @@ struct CopyRun {
   }
 };
 
-uint64_t copy_source(int core) { return kCopySourceBase + 0x1000 * static_cast<uint64_t>(core); }
+uint64_t copy_source(int core) { return kCopySourceBase + kCopySourceStride * static_cast<uint64_t>(core); }
 uint64_t copy_dest(int core) { return kCopyDestBase + kCopyCoreStride * static_cast<uint64_t>(core); }
 
 // each core copies a warm source ring into its own cold destination, one 8-byte load and store a word
@@ -170,12 +171,12 @@ TestConfig copy_stream_cold(const std::string& name, uint64_t seed) {
       core.load_port_rate = 1.0;
     }
 
-    // first grant in E of each destination line to its own core
-    h.home.on_grant = [run](int core, uint64_t line, HomeTxn::Type type, int state) {
+    // first install in E of each destination line at its own core
+    h.home.on_install = [run](int core, uint64_t line, int opcode, int state) {
       if (state != 1) return;
       auto owner = run->dest_owner.find(line);
       if (owner == run->dest_owner.end() || owner->second != core) return;
-      run->arrival.emplace(line, type);
+      run->arrival.emplace(line, opcode);
     };
   };
 
@@ -211,9 +212,9 @@ TestConfig copy_stream_cold(const std::string& name, uint64_t seed) {
     uint64_t upgraded = 0;
     uint64_t shared = 0;
     for (auto& entry : run->arrival) {
-      if (entry.second == HomeTxn::Type::Prefetch) prefetched++;
-      else if (entry.second == HomeTxn::Type::ReadUnique) unique++;
-      else if (entry.second == HomeTxn::Type::Upgrade) upgraded++;
+      if (entry.second == 3) prefetched++;
+      else if (entry.second == 1) unique++;
+      else if (entry.second == 2) upgraded++;
       else shared++;
     }
     uint64_t lines = run->dest_owner.size();
@@ -224,7 +225,7 @@ TestConfig copy_stream_cold(const std::string& name, uint64_t seed) {
                std::to_string(prefetched) + ", by ordered request " + std::to_string(ordered) + " (ReadUnique " +
                std::to_string(unique) + ", Upgrade " + std::to_string(upgraded) + "), by ReadShared " +
                std::to_string(shared) + ", never " + std::to_string(lines - arrived);
-    if (arrived != lines) h.fail("stream lines never granted in E: " + h.figure);
+    if (arrived != lines) h.fail("stream lines never installed in E: " + h.figure);
     if (2 * ordered > arrived) h.fail("most stream lines arrived by ordered request: " + h.figure);
   };
   return config;

@@ -312,6 +312,7 @@ struct Port {
   std::set<uint64_t> installed;
   std::map<int, bool> present_at_grant;
   std::set<int> lost_since_grant;
+  std::map<int, int> granted_state;
   uint64_t fills_to_present_line = 0;
   size_t most_ordinary_writebacks = 0;
   // snoop latency
@@ -336,7 +337,8 @@ class Home {
   int next_key = 1;
   uint64_t completed_txns = 0;
   uint64_t goaheads_held = 0;
-  std::function<void(int core, uint64_t line, HomeTxn::Type type, int state)> on_grant;
+  // a granted line installed at the block, seen at its CompAck, with the request opcode and granted state
+  std::function<void(int core, uint64_t line, int opcode, int state)> on_install;
   uint64_t back_invalidations = 0;
   uint64_t nacks_forwarded = 0;
   uint64_t upgrades_with_data = 0;
