@@ -478,10 +478,11 @@ open transaction of its line now replays, and ``reset_all`` passes on both
 builds.
 
 ``fill_no_wb_buffer`` hangs on both builds, and the watchdog ends it at
-cycle 30,245 (large) and 30,189 (small). Cores 0 and 1 stop after about 200
-stores each. Both blocks then have seven WriteBacks waiting for their
-go-aheads and a granted fill waiting for a write-back buffer, so neither
-sends the CompAck that the other's go-aheads wait for. The test is a known
+cycle 30,245 (large) and 30,189 (small). Cores 0 and 1 stop after 111 to 212
+stores each. Every ordinary write-back buffer of both blocks then holds a
+WriteBack waiting for its go-ahead, and each block has a granted fill waiting
+for a write-back buffer, so neither sends the CompAck that the other's
+go-aheads wait for. The test is a known
 failure until a fill no longer waits for a write-back buffer.
 
 ``copy_stream_cold`` passes on both builds. A group that follows a failed lock
