@@ -38,6 +38,9 @@ Harness
      - the test list
    * - ``dv/tb/hsb_main.cpp``
      - runner: one named test, a list, or all tests, each in its own process
+   * - ``dv/tb/hsb_path_tests.cpp``
+     - store-path tests on cold lines, full write-back buffers and grants to
+       lines that are still held
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
@@ -90,6 +93,20 @@ Every channel gets random latency, random ready on ``m_req_ready``,
 snoops. Messages from one block reach the home node in the order the block
 sent them. A test may also ask the home node for snoops of its own, at a
 random rate or as many as the block accepts.
+
+A test can make the home node hold the go-aheads of one core's WriteBacks
+for as long as another named core owes a CompAck. The interface allows this,
+because it bounds the go-ahead latency only for reconfiguration. A block that
+makes a fill wait for a write-back buffer can then hang with another block,
+each waiting for the other's CompAck.
+
+The home node also records, for each block, the lines that a completed grant
+installed and that no notice, snoop answered with final state I or WriteBack
+has removed since. A line counts as installed at the CompAck of its grant,
+unless a notice for it came between the grant and the CompAck. A data grant
+delivered for such a line, with no such event up to its CompAck, is a fill
+that found its line present, and every log counts it under the cover point
+"fill to a line already present" with the request that it answered.
 
 When a block is reset, the home node first takes in the messages already
 accepted from it, answers its open snoops as SnpResp I, ends its requests and
@@ -351,6 +368,31 @@ reported as known and not counted.
        during each reset must complete in the first cycle after it, and
        ``s_apb_pready`` must stay low while ``rst`` is high
      - both
+   * - ``copy_stream_cold``
+     - each core copies a warm ring of 64 source lines into 1,000 destination
+       lines of its own that no block holds, one 8-byte load and one 8-byte
+       store a word, with every home message 20 cycles late and no
+       backpressure. The home node records by which request each destination
+       line was first installed in E at its block (a grant whose CompAck no
+       notice preceded). Fails if more than half of the lines came by
+       ordered ReadUnique or Upgrade. Reports the split and the committed
+       stores a cycle (from the 1,000th to the 7,000th store, lowest core)
+     - both
+   * - ``fill_no_wb_buffer``
+     - cores 0 and 1 each repeat six rounds over four sets. A round stores
+       to four new lines of every set and then loads four other new lines of
+       every set, so the loads evict the dirty lines of the round before. The
+       home node holds the go-aheads of each of the two cores while the other
+       owes a CompAck, and every message takes 16 cycles. Cores 2 and 3 run
+       store buffering on two shared lines. Requires a held go-ahead and, on
+       both cores, every ordinary write-back buffer busy at once
+     - both
+   * - ``fill_line_present``
+     - core 0 builds groups over four shared lines and loads their other
+       words, cores 1 and 2 store to the same lines, core 3 reads them, and
+       half of the ReadShared grants are in S. Requires a data grant to a line
+       that the block still holds, and reports the count per request
+     - both
 
 Store streams
 ~~~~~~~~~~~~~
@@ -404,12 +446,15 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
    * - build
      - passed
      - failed
+     - known failures
    * - large, every test
-     - 43
+     - 45
      - 0
+     - 1
    * - small, every test
-     - 43
+     - 45
      - 0
+     - 1
 
 A block sends ReadUniquePrefetch mainly after a lock of its group has
 failed, for the group's other lines that it does not own. The DR5 tests
@@ -431,6 +476,24 @@ whose ordered request was still installing, and its clean grant later
 overwrote the line that the group had written. A load that cannot join the
 open transaction of its line now replays, and ``reset_all`` passes on both
 builds.
+
+``fill_no_wb_buffer`` hangs on both builds, and the watchdog ends it at
+cycle 30,245 (large) and 30,189 (small). Cores 0 and 1 stop after 111 to 212
+stores each. Every ordinary write-back buffer of both blocks then holds a
+WriteBack waiting for its go-ahead, and each block has a granted fill waiting
+for a write-back buffer, so neither sends the CompAck that the other's
+go-aheads wait for. The test is a known
+failure until a fill no longer waits for a write-back buffer.
+
+``copy_stream_cold`` passes on both builds. A group that follows a failed lock
+prefetches its lines, and in a cold stream nearly every group follows one, so
+3,839 of the 4,000 destination lines (large) and 3,976 (small) were first
+installed by ReadUniquePrefetch and the rest by ordered ReadUnique.
+
+``fill_line_present`` reaches a data grant to a line that the block still
+holds 40 times in the large build (14 ordered ReadUnique, 26
+ReadUniquePrefetch) and 36 times in the small one (10 and 26). Every log
+gives the same count for its own test.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -462,6 +525,10 @@ cores.
      - none
      - 0.571
      - 0.444
+   * - ``copy_stream_cold``
+     - none
+     - 0.397
+     - 0.208
    * - ``write_count_groups``
      - at least 8 stores a write
      - 31.7

@@ -181,6 +181,8 @@ struct HomeConfig {
   int min_latency = 1;
   int max_latency = 12;
   double grant_shared_rate = 0.2;
+  // write-back core and acknowledging core: go-aheads of the first wait while the second owes a CompAck
+  std::vector<std::pair<int, int>> goahead_behind_ack;
   double snoop_rate = 0.0;
   bool snoop_storm = false;
   int storm_core = -1;
@@ -306,6 +308,13 @@ struct Port {
   bool wdat_cancel = false;
   uint8_t wdat_first[32]{};
   bool in_reset = false;
+  // lines that a completed fill installed and that no notice, snoop or write-back has removed since
+  std::set<uint64_t> installed;
+  std::map<int, bool> present_at_grant;
+  std::set<int> lost_since_grant;
+  std::map<int, int> granted_state;
+  uint64_t fills_to_present_line = 0;
+  size_t most_ordinary_writebacks = 0;
   // snoop latency
   uint64_t max_snoop_latency = 0;
   uint64_t max_snoop_latency_ready = 0;
@@ -327,6 +336,9 @@ class Home {
   std::map<int, HomeTxn> txns;
   int next_key = 1;
   uint64_t completed_txns = 0;
+  uint64_t goaheads_held = 0;
+  // a granted line installed at the block, seen at its CompAck, with the request opcode and granted state
+  std::function<void(int core, uint64_t line, int opcode, int state)> on_install;
   uint64_t back_invalidations = 0;
   uint64_t nacks_forwarded = 0;
   uint64_t upgrades_with_data = 0;
@@ -341,8 +353,10 @@ class Home {
   void home_reset(uint64_t cycle);
   int start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle, bool back_invalidation = false);
   void collect_all(uint64_t cycle);
+  bool collect_more(uint64_t cycle);
   bool quiet() const;
   std::string describe() const;
+  void on_notice(int core, uint64_t line);
 
  private:
   uint64_t latency();
@@ -361,6 +375,11 @@ class Home {
   std::set<uint64_t> pending_lines;
   std::map<int, int> set_back_invalidation;
   std::set<int> refused_sets;
+  std::vector<int> held_goaheads;
+  bool goahead_blocked(int core) const;
+  bool hold_goahead(const HomeTxn& txn);
+  void release_goaheads(uint64_t cycle);
+  void line_lost(int core, uint64_t line);
 };
 
 // transaction-level tso reference
@@ -551,6 +570,7 @@ struct TestCase {
   bool large_only = false;
 };
 
+std::vector<TestCase> path_tests();
 std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
