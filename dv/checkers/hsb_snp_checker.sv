@@ -167,6 +167,14 @@ module hsb_snp_checker #(
   assert property (@(posedge clk) disable iff (rst) !snoop_late)
   else $error("hsb_snp: snoop not answered within %0d cycles", RESPONSE_LIMIT);
 
+  // answer age of every snoop that the limit applies to, for the testbench figure
+  import "DPI-C" function void hsb_snoop_answer(input int age);
+
+  always_ff @(posedge clk) begin
+    if (!rst && response_fire && pending[m_srsp_id] && !excused[m_srsp_id])
+      hsb_snoop_answer(int'(age[m_srsp_id]));
+  end
+
   cover property (@(posedge clk) disable iff (rst) accept ##1 accept ##1 accept);
   cover property (@(posedge clk) disable iff (rst) park_new);
   cover property (@(posedge clk) disable iff (rst) snp_l1_valid && snp_l1_replay && l1_snp_ready);

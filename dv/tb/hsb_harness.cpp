@@ -1,8 +1,16 @@
 #include <cstdlib>
 #include <sstream>
 
+#include "Vhsb_top__Dpi.h"
 #include "hsb_bits.h"
 #include "hsb_tb.h"
+
+SnoopAnswerFigure snoop_answer_figure;
+
+void hsb_snoop_answer(int age) {
+  snoop_answer_figure.largest = std::max(snoop_answer_figure.largest, static_cast<uint64_t>(age));
+  snoop_answer_figure.count++;
+}
 
 namespace {
 

@@ -70,6 +70,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     msg.when = port.last_in_when = std::max(port.last_in_when, cycle + latency());
     port.inbound.push_back(msg);
     harness->cover[std::string("request opcode ") + std::to_string(opcode)]++;
+    if (on_request) on_request(core, opcode, line, cycle);
   }
   port.req_hold = req_valid && !port.req_ready;
   std::copy(req_payload, req_payload + 3, port.req_hold_payload);
@@ -127,6 +128,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
         }
         if (opcode == 2) port.snoops_nacked++;
         else port.snoops_answered++;
+        if (on_snoop_response) on_snoop_response(core, snoop, opcode, state, cycle);
         harness->cover[std::string("snoop response ") + std::to_string(opcode) + " to snoop " + std::to_string(snoop.opcode)]++;
       }
     }
@@ -214,7 +216,10 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
         }
         port.txns.erase(it);
       }
-      if (msg.opcode == 2) it->second.go_ahead = true;
+      if (msg.opcode == 2) {
+        it->second.go_ahead = true;
+        port.max_go_ahead = std::max(port.max_go_ahead, cycle - it->second.start_cycle - it->second.line_wait);
+      }
     }
     port.rsp.pop_front();
     port.rsp_valid = false;
@@ -423,10 +428,13 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         for (int c = 0; c < kCores; ++c)
           if (c != txn.core && (entry.holders & (1u << c))) send_snoop(c, 1, txn.line, txn.key, cycle);
         break;
-      case HomeTxn::Type::WriteBack:
+      case HomeTxn::Type::WriteBack: {
+        auto block_txn = ports[txn.core].txns.find(txn.id);
+        if (block_txn != ports[txn.core].txns.end()) block_txn->second.line_wait = cycle - txn.arrive_cycle;
         txn.waiting_data = true;
         send_rsp(txn.core, 2, txn.id, cycle);
         return;
+      }
       case HomeTxn::Type::Evict:
         if (txn.back_invalidation) txn.evict_targets = entry.holders;
         for (int c = 0; c < kCores; ++c)
@@ -634,9 +642,11 @@ void Home::step(uint64_t cycle) {
   // home-originated snoops
   if (!config.snoop_lines.empty()) {
     if (config.snoop_storm) {
-      int core = config.storm_core;
-      if (ports[core].snp.size() < 2 && !ports[core].in_reset) {
-        uint64_t line = config.snoop_lines[rng.below(config.snoop_lines.size())];
+      for (int core = 0; core < kCores; ++core) {
+        bool stormed = config.storm_core >= 0 ? core == config.storm_core : ((config.storm_mask >> core) & 1) != 0;
+        if (!stormed || ports[core].snp.size() >= static_cast<size_t>(config.storm_depth) || ports[core].in_reset) continue;
+        const std::vector<uint64_t>& pick = config.storm_lines[core].empty() ? config.snoop_lines : config.storm_lines[core];
+        uint64_t line = pick[rng.below(pick.size())];
         if (dir[line].active < 0 && dir[line].waiting.empty()) start_evict(line, rng.chance(0.5) ? 0 : 1, 1u << core, cycle);
       }
     } else if (config.snoop_rate > 0.0 && rng.chance(config.snoop_rate)) {
@@ -691,8 +701,15 @@ void Home::drive(int core, Vhsb_top* top, uint64_t cycle) {
     top->m_snp_line = msg.line;
   }
   port.req_ready = force || rng.chance(config.req_ready);
-  port.srsp_ready = force || config.snoop_storm || rng.chance(config.srsp_ready);
-  port.wdat_ready = force || config.snoop_storm || rng.chance(config.wdat_ready);
+  bool storm_ready = config.snoop_storm && config.storm_ready;
+  port.srsp_ready = force || storm_ready || rng.chance(config.srsp_ready);
+  port.wdat_ready = force || storm_ready || rng.chance(config.wdat_ready);
+  if (config.outbound_stall_limit > 0) {
+    if (port.srsp_low_run >= config.outbound_stall_limit) port.srsp_ready = true;
+    if (port.wdat_low_run >= config.outbound_stall_limit) port.wdat_ready = true;
+    port.srsp_low_run = port.srsp_ready ? 0 : port.srsp_low_run + 1;
+    port.wdat_low_run = port.wdat_ready ? 0 : port.wdat_low_run + 1;
+  }
   top->m_req_ready = port.req_ready;
   top->m_srsp_ready = port.srsp_ready;
   top->m_wdat_ready = port.wdat_ready;

@@ -70,6 +70,8 @@ int run_child(const TestCase& test, const std::string& log_path, int fd) {
     std::cout.flush();
     text = "FAIL " + reason;
   }
+  text += "; checker snoop answer max " + std::to_string(snoop_answer_figure.largest) + " over " +
+          std::to_string(snoop_answer_figure.count);
   if (write(fd, text.data(), text.size()) < 0) return 2;
   close(fd);
   return pass ? 0 : 1;
@@ -132,9 +134,27 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   int known_failed = 0;
+  uint64_t snoop_answer_max = 0;
+  uint64_t snoop_answers = 0;
+  std::string snoop_answer_test;
   size_t next = 0;
   std::vector<Running> running;
-  auto report = [&](const Running& run, const std::string& result) {
+  auto report = [&](const Running& run, const std::string& given) {
+    std::string result = given;
+
+    // the snoop checker's answer figure must come back from every test that ran
+    static const std::string kSnoopKey = "; checker snoop answer max ";
+    size_t at = result.rfind(kSnoopKey);
+    unsigned long long largest = 0;
+    unsigned long long count = 0;
+    if (at != std::string::npos &&
+        std::sscanf(result.c_str() + at + kSnoopKey.size(), "%llu over %llu", &largest, &count) == 2) {
+      if (largest > snoop_answer_max || snoop_answer_test.empty()) snoop_answer_test = run.name;
+      snoop_answer_max = std::max<uint64_t>(snoop_answer_max, largest);
+      snoop_answers += count;
+    } else if (result.rfind("PASS", 0) == 0) {
+      result = "FAIL no snoop answer figure in the result: " + result.substr(5);
+    }
     bool pass = result.rfind("PASS", 0) == 0;
     std::string detail = result.size() > 5 ? result.substr(5) : "no result (crashed)";
     if (pass) {
@@ -195,6 +215,13 @@ int main(int argc, char** argv) {
       ++i;
     }
     usleep(20000);
+  }
+  std::cout << "snoop answer to an unlocked line: largest " << snoop_answer_max << " cycles over " << snoop_answers
+            << " snoops (limit 12" << (snoop_answer_test.empty() ? "" : ", largest in " + snoop_answer_test) << ")"
+            << std::endl;
+  if (snoop_answer_max > 12) {
+    failed++;
+    std::cout << "FAIL snoop answer figure above 12 cycles" << std::endl;
   }
   if (known_failed) std::cout << known_failed << " known failures" << std::endl;
   std::cout << passed << " passed, " << failed << " failed" << std::endl;

@@ -186,6 +186,11 @@ struct HomeConfig {
   int storm_core = -1;
   std::vector<uint64_t> snoop_lines;
   uint64_t upgrade_extra_delay = 0;
+  uint32_t storm_mask = 0;
+  std::array<std::vector<uint64_t>, kCores> storm_lines;
+  bool storm_ready = true;
+  int storm_depth = 2;
+  int outbound_stall_limit = 0;
 };
 
 struct BlockTxn {
@@ -196,6 +201,7 @@ struct BlockTxn {
   bool snooped_with_data = false;
   int data_beats = 0;
   uint64_t start_cycle = 0;
+  uint64_t line_wait = 0;
 };
 
 struct SnoopRec {
@@ -313,6 +319,10 @@ struct Port {
   uint64_t snoops_nacked = 0;
   uint64_t srsp_stall_cycles = 0;
   std::deque<NackedPrefetch> nacked_prefetches;
+  // bounded outbound backpressure and write-back go-ahead latency
+  int srsp_low_run = 0;
+  int wdat_low_run = 0;
+  uint64_t max_go_ahead = 0;
 };
 
 class Home {
@@ -332,6 +342,8 @@ class Home {
   uint64_t upgrades_with_data = 0;
   uint64_t cancelled_writebacks = 0;
   uint64_t requests_waited = 0;
+  std::function<void(int core, int opcode, uint64_t line, uint64_t cycle)> on_request;
+  std::function<void(int core, const SnoopRec& snoop, int opcode, int state, uint64_t cycle)> on_snoop_response;
 
   Line& mem(uint64_t line);
   void sample(int core, Vhsb_top* top, uint64_t cycle);
@@ -551,5 +563,13 @@ struct TestCase {
 std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
+std::vector<TestCase> reconfig_tests();
+
+// snoop answer ages reported by the bound snoop checker, for snoops that were neither parked nor excused
+struct SnoopAnswerFigure {
+  uint64_t largest = 0;
+  uint64_t count = 0;
+};
+extern SnoopAnswerFigure snoop_answer_figure;
 std::string hex(uint64_t v);
 uint64_t amo_compute(int op, int size, uint64_t old_value, uint64_t operand);

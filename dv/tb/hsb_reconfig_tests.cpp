@@ -1,0 +1,1202 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+
+#include "hsb_tb.h"
+
+namespace {
+
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kMode = 0x008;
+constexpr uint32_t kDrainTimer = 0x00c;
+constexpr uint32_t kWatermark = 0x010;
+constexpr uint32_t kWayEnable = 0x014;
+constexpr uint32_t kRankCap = 0x018;
+constexpr uint32_t kControl = 0x01c;
+constexpr uint32_t kStatus = 0x020;
+constexpr uint32_t kEpoch = 0x024;
+constexpr uint32_t kCntGroup = 0x04c;
+constexpr uint32_t kCntLock = 0x050;
+constexpr uint32_t kCntPark = 0x054;
+
+constexpr uint32_t kBusy = 0x1;
+constexpr uint32_t kDone = 0x2;
+constexpr uint32_t kNarrow = 0x4;
+constexpr uint32_t kError = 0x8;
+constexpr uint32_t kStatusFields = 0xf0f;
+constexpr uint32_t kAll = 0xffffffffu;
+constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
+constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | kNarrow;
+
+constexpr uint64_t kChangeLimit = 2000;
+constexpr uint64_t kGoAheadLimit = 40;
+constexpr uint64_t kStepLimit = 60000;
+constexpr uint64_t kModulus = static_cast<uint64_t>(kL1Sets) * kL1Ways;
+constexpr uint64_t kSharedBase = 0x70000;
+constexpr uint64_t kRegionBase = 0x200000;
+constexpr uint64_t kRegionStride = 0x10000;
+constexpr uint64_t kUntouchedBase = 0x380000;
+constexpr int kRegionLines = kL1Sets * kL1Ways;
+
+// modulus bookkeeping
+int ways_log2(uint32_t mask) {
+  int ways = 0;
+  for (int w = 0; w < kL1Ways; ++w) ways += (mask >> w) & 1;
+  int bits = 0;
+  while ((2 << bits) <= ways) ++bits;
+  return bits;
+}
+
+int modulus_log2(uint32_t ways, int cap) { return std::min(log2_of(kL1Sets) + ways_log2(ways), cap); }
+
+int newly_disabled(uint32_t from, uint32_t to) {
+  int count = 0;
+  for (int w = 0; w < kL1Ways; ++w) count += ((from >> w) & 1) && !((to >> w) & 1);
+  return count;
+}
+
+std::string core_name(int core) { return "core " + std::to_string(core) + ": "; }
+
+struct BlockState {
+  uint32_t ways = 0xff;
+  int cap = kMaxRankLog2;
+  int epoch = 0;
+  bool narrow = true;
+  bool busy = false;
+  bool done = false;
+  int previous = kMaxRankLog2;
+  int modulus() const { return modulus_log2(ways, cap); }
+  uint32_t status() const {
+    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone : 0) | (busy ? kBusy : 0);
+  }
+};
+
+struct ChangeTime {
+  std::string kind;
+  int core = 0;
+  uint64_t written = 0;
+  uint64_t done = 0;
+};
+
+using Poll = std::function<bool(Harness&)>;
+
+// firmware model: steps that run one after another, each polled every cycle until it returns true
+struct Plan {
+  std::array<BlockState, kCores> blocks;
+  std::array<BlockState, kCores> planned;
+  std::deque<std::pair<std::string, Poll>> steps;
+  std::string current;
+  uint64_t step_start = 0;
+  bool finished = false;
+  bool enforce_limit = false;
+  std::vector<ChangeTime> changes;
+  std::array<size_t, kCores> change_index{};
+  std::array<uint32_t, kCores> group_base{};
+  std::array<uint32_t, kCores> group_last{};
+  std::function<void(Harness&, int)> on_written;
+
+  void add(const std::string& name, Poll poll) { steps.push_back({name, poll}); }
+
+  void run(Harness& h) {
+    bool running = false;
+    for (const Core& core : h.cores) running = running || core.running;
+    if (!running || finished || h.failed) return;
+    while (!steps.empty()) {
+      if (current != steps.front().first) {
+        current = steps.front().first;
+        step_start = h.cycle;
+      }
+      if (h.cycle - step_start > kStepLimit) {
+        h.fail("firmware step \"" + current + "\" did not finish in " + std::to_string(kStepLimit) + " cycles");
+        return;
+      }
+      if (!steps.front().second(h)) return;
+      steps.pop_front();
+      current.clear();
+    }
+    finished = true;
+  }
+
+  uint64_t worst(const std::string& kind) const {
+    uint64_t largest = 0;
+    for (const ChangeTime& change : changes)
+      if (change.kind == kind && change.done) largest = std::max(largest, change.done - change.written);
+    return largest;
+  }
+
+  std::string figures() const {
+    std::string text;
+    for (const char* kind : {"modulus change", "way disable", "way enable"}) {
+      int count = 0;
+      for (const ChangeTime& change : changes) count += change.kind == kind && change.done;
+      if (!count) continue;
+      text += std::string(text.empty() ? "" : ", ") + kind + " " + std::to_string(worst(kind)) + " cycles (" +
+              std::to_string(count) + ")";
+    }
+    return text.empty() ? "no change measured" : "worst write to done: " + text;
+  }
+};
+
+bool firmware_idle(Harness& h, uint32_t mask) {
+  for (int c = 0; c < kCores; ++c)
+    if ((mask >> c) & 1 && !h.firmware[c].idle()) return false;
+  return true;
+}
+
+void apb_write(Firmware& fw, uint32_t addr, uint32_t data, bool expect_error, std::function<void(uint32_t, bool)> done) {
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.data = data;
+  op.expect_error = expect_error;
+  op.done = done;
+  fw.ops.push_back(op);
+}
+
+// status checks while a change runs and once it is done
+void check_status(Harness& h, const BlockState& block, int core, uint32_t status) {
+  bool busy = status & kBusy;
+  bool done = status & kDone;
+  int modulus = static_cast<int>((status >> 8) & 0xf);
+  if (busy && done) h.fail(core_name(core) + "STATUS " + hex(status) + " shows busy and done together");
+  if (((status & kNarrow) != 0) != block.narrow)
+    h.fail(core_name(core) + "STATUS " + hex(status) + " narrow bit, expected " + (block.narrow ? "set" : "clear"));
+  if (status & kError) h.fail(core_name(core) + "STATUS " + hex(status) + " shows an L2 protocol error");
+  if (block.busy) {
+    if (!busy && !done) h.fail(core_name(core) + "STATUS " + hex(status) + " neither busy nor done after an accepted change");
+    if (modulus != block.modulus() && (busy ? modulus != block.previous : true))
+      h.fail(core_name(core) + "STATUS " + hex(status) + " shows M 2^" + std::to_string(modulus) + ", expected 2^" +
+             std::to_string(block.modulus()) + (busy ? " or 2^" + std::to_string(block.previous) : ""));
+  } else if ((status & kStatusFields) != block.status()) {
+    h.fail(core_name(core) + "STATUS " + hex(status) + ", expected " + hex(block.status()));
+  }
+}
+
+void read_status(Harness& h, std::shared_ptr<Plan> plan, int core) {
+  Harness* hp = &h;
+  h.firmware[core].read_any(kStatus, [hp, plan, core](uint32_t value, bool) { check_status(*hp, plan->blocks[core], core, value); });
+}
+
+// every register that a refused write could change
+void readback(Harness& h, std::shared_ptr<Plan> plan, int core) {
+  Firmware& fw = h.firmware[core];
+  const BlockState& block = plan->blocks[core];
+  fw.read(kMode, 2, kAll);
+  fw.read(kDrainTimer, 64, kAll);
+  fw.read(kWatermark, kWatermarkReset, kAll);
+  fw.read(kWayEnable, block.ways, kAll);
+  fw.read(kRankCap, static_cast<uint32_t>(block.cap), kAll);
+  fw.read(kEpoch, static_cast<uint32_t>(block.epoch), kAll);
+  read_status(h, plan, core);
+}
+
+// accepted writes of a way mask or a cap on the cores of mask, then polls until each reports done
+void change(std::shared_ptr<Plan> plan, uint32_t mask, uint32_t addr, std::array<uint32_t, kCores> values,
+            const std::string& kind, bool watch_groups = false) {
+  for (int c = 0; c < kCores; ++c) {
+    if (!((mask >> c) & 1)) continue;
+    if (addr == kWayEnable) plan->planned[c].ways = values[c];
+    else plan->planned[c].cap = static_cast<int>(values[c]);
+  }
+  auto pending = std::make_shared<int>(-1);
+  plan->add(kind + " write", [plan, mask, addr, values, kind, pending, watch_groups](Harness& h) {
+    if (*pending < 0) {
+      *pending = 0;
+      for (int c = 0; c < kCores; ++c) {
+        if (!((mask >> c) & 1)) continue;
+        BlockState& block = plan->blocks[c];
+        block.previous = block.modulus();
+        if (addr == kWayEnable) block.ways = values[c] & 0xff;
+        else block.cap = static_cast<int>(values[c] & 0xf);
+        block.epoch = (block.epoch + 1) & 3;
+        block.narrow = block.narrow || block.modulus() != block.previous;
+        block.busy = true;
+        block.done = false;
+        plan->change_index[c] = plan->changes.size();
+        plan->changes.push_back({kind, c, 0, 0});
+        Firmware& fw = h.firmware[c];
+        if (watch_groups)
+          fw.read_any(kCntGroup, [plan, c](uint32_t value, bool) { plan->group_base[c] = plan->group_last[c] = value; });
+        ++*pending;
+        Harness* hp = &h;
+        size_t index = plan->changes.size() - 1;
+        apb_write(fw, addr, values[c], false, [plan, index, pending, hp, c](uint32_t, bool) {
+          plan->changes[index].written = hp->cycle;
+          --*pending;
+          if (plan->on_written) plan->on_written(*hp, c);
+        });
+      }
+      return false;
+    }
+    return *pending == 0;
+  });
+
+  auto seen = std::make_shared<std::array<bool, kCores>>();
+  plan->add(kind + " done", [plan, mask, seen, watch_groups](Harness& h) {
+    bool all = true;
+    for (int c = 0; c < kCores; ++c) {
+      if (!((mask >> c) & 1) || (*seen)[c]) continue;
+      all = false;
+      Firmware& fw = h.firmware[c];
+      if (!fw.idle()) continue;
+      if (watch_groups)
+        fw.read_any(kCntGroup, [plan, c](uint32_t value, bool) { plan->group_last[c] = value; });
+      Harness* hp = &h;
+      fw.read_any(kStatus, [plan, seen, hp, c, watch_groups](uint32_t status, bool) {
+        BlockState& block = plan->blocks[c];
+        check_status(*hp, block, c, status);
+
+        // a group written while busy is of the old epoch, because new-epoch lock phases wait for done
+        if (watch_groups && (status & kBusy) && plan->group_last[c] != plan->group_base[c])
+          hp->cover["old-epoch group written while a change was busy"]++;
+        if (!(status & kDone) || (status & kBusy)) return;
+        ChangeTime& time = plan->changes[plan->change_index[c]];
+        time.done = hp->cycle;
+        block.busy = false;
+        block.done = true;
+        (*seen)[c] = true;
+        uint64_t elapsed = time.done - time.written;
+        if (plan->enforce_limit && elapsed > kChangeLimit)
+          hp->fail(core_name(c) + time.kind + " took " + std::to_string(elapsed) + " cycles from the write to done");
+        Firmware& fw = hp->firmware[c];
+        fw.read(kEpoch, static_cast<uint32_t>(block.epoch), kAll);
+        fw.read(kWayEnable, block.ways, kAll);
+        fw.read(kRankCap, static_cast<uint32_t>(block.cap), kAll);
+      });
+    }
+    return all && firmware_idle(h, mask);
+  });
+}
+
+void commit(std::shared_ptr<Plan> plan, uint32_t mask) {
+  for (int c = 0; c < kCores; ++c)
+    if ((mask >> c) & 1) plan->planned[c].narrow = false;
+  auto queued = std::make_shared<bool>(false);
+  plan->add("commit", [plan, mask, queued](Harness& h) {
+    if (!*queued) {
+      *queued = true;
+      for (int c = 0; c < kCores; ++c) {
+        if (!((mask >> c) & 1)) continue;
+        plan->blocks[c].narrow = false;
+        h.firmware[c].write(kControl, 1);
+        read_status(h, plan, c);
+      }
+      return false;
+    }
+    return firmware_idle(h, mask);
+  });
+}
+
+void action(std::shared_ptr<Plan> plan, const std::string& name, std::function<void(Harness&)> body) {
+  plan->add(name, [body](Harness& h) {
+    body(h);
+    return true;
+  });
+}
+
+void wait_cycles(std::shared_ptr<Plan> plan, uint64_t cycles) {
+  auto until = std::make_shared<uint64_t>(0);
+  plan->add("wait " + std::to_string(cycles) + " cycles", [until, cycles](Harness& h) {
+    if (!*until) *until = h.cycle + cycles;
+    return h.cycle >= *until;
+  });
+}
+
+void wait_idle(std::shared_ptr<Plan> plan, uint32_t mask) {
+  plan->add("firmware idle", [mask](Harness& h) { return firmware_idle(h, mask); });
+}
+
+// steps 2 to 6 of the firmware procedure for new way masks and a new system cap
+void procedure(std::shared_ptr<Plan> plan, std::array<uint32_t, kCores> ways, int cap, uint32_t commit_mask = 0xf,
+               bool watch_groups = false) {
+  std::array<uint32_t, kCores> caps;
+  caps.fill(static_cast<uint32_t>(cap));
+  int cap_now = plan->planned[0].cap;
+  if (cap < cap_now) change(plan, 0xf, kRankCap, caps, "modulus change", watch_groups);
+  uint32_t changed = 0;
+  bool disables = false;
+  for (int c = 0; c < kCores; ++c) {
+    if (ways[c] == plan->planned[c].ways) continue;
+    changed |= 1u << c;
+    disables = disables || newly_disabled(plan->planned[c].ways, ways[c]) > 0;
+  }
+  if (changed) change(plan, changed, kWayEnable, ways, disables ? "way disable" : "way enable", watch_groups);
+  if (cap > cap_now) change(plan, 0xf, kRankCap, caps, "modulus change", watch_groups);
+  commit(plan, commit_mask);
+}
+
+// boot: reset values, the system cap, done, then COMMIT
+void poll_done(Harness& h, int core, uint64_t deadline, std::function<void(uint32_t)> then) {
+  Harness* hp = &h;
+  h.firmware[core].read_any(kStatus, [hp, core, deadline, then](uint32_t status, bool) {
+    if ((status & kDone) && !(status & kBusy)) {
+      then(status);
+      return;
+    }
+    if (hp->cycle > deadline) {
+      hp->fail(core_name(core) + "change not done at boot, STATUS " + hex(status));
+      return;
+    }
+    poll_done(*hp, core, deadline, then);
+  });
+}
+
+void boot_block(Harness& h, std::shared_ptr<Plan> plan, int core, int cap, bool commit_now) {
+  Firmware& fw = h.firmware[core];
+  BlockState& block = plan->blocks[core];
+  block = BlockState{};
+  fw.read(kId, 0x48530100u, kAll);
+  fw.read(kStatus, kStatusReset, kAll);
+  fw.read(kEpoch, 0, kAll);
+  fw.read(kWayEnable, 0xff, kAll);
+  fw.read(kRankCap, static_cast<uint32_t>(kMaxRankLog2), kAll);
+  fw.write(kRankCap, static_cast<uint32_t>(cap));
+  block.previous = block.modulus();
+  block.cap = cap;
+  block.epoch = 1;
+  block.done = true;
+  plan->planned[core] = block;
+  if (commit_now) plan->planned[core].narrow = false;
+  Harness* hp = &h;
+  poll_done(h, core, h.cycle + 5000, [hp, plan, core, commit_now](uint32_t status) {
+    BlockState& state = plan->blocks[core];
+    check_status(*hp, state, core, status);
+    Firmware& firmware = hp->firmware[core];
+    firmware.read(kEpoch, 1, kAll);
+    if (!commit_now) return;
+    firmware.write(kControl, 1);
+    state.narrow = false;
+    firmware.read(kStatus, state.status(), kAll);
+  });
+}
+
+// store, load and fence mix over shared and per-core lines, after an optional fill of each core's region
+struct Mix {
+  std::vector<uint64_t> shared;
+  std::array<std::vector<uint64_t>, kCores> own;
+  std::array<std::vector<uint64_t>, kCores> fill;
+  std::array<size_t, kCores> fill_next{};
+  std::array<bool, kCores> active{};
+  double load_rate = 0.3;
+  double shared_rate = 0.5;
+  double burst_rate = 0.05;
+  double fence_rate = 0.005;
+  int max_delay = 4;
+  std::array<int, kCores> burst_left{};
+  std::array<int, kCores> burst_step{};
+  std::array<std::vector<uint64_t>, kCores> burst_lines;
+
+  bool filled(int core) const { return fill_next[core] >= fill[core].size(); }
+};
+
+Instr store(uint64_t addr, int size, uint64_t data) {
+  Instr instr;
+  instr.kind = Kind::Store;
+  instr.addr = addr;
+  instr.size = size;
+  instr.data = data;
+  return instr;
+}
+
+Instr load(uint64_t addr, int size = 3) {
+  Instr instr;
+  instr.kind = Kind::Load;
+  instr.addr = addr;
+  instr.size = size;
+  return instr;
+}
+
+Instr fence() {
+  Instr instr;
+  instr.kind = Kind::Fence;
+  return instr;
+}
+
+Generator mix_generator(Harness* h, std::shared_ptr<Mix> mix) {
+  return [h, mix](int core, Instr& out) {
+    Random& rng = h->cores[core].rng;
+    if (!mix->active[core]) return false;
+    if (!mix->filled(core)) {
+      out = store(mix->fill[core][mix->fill_next[core]++] << 6, 3, rng.next());
+      return true;
+    }
+    bool use_shared = !mix->shared.empty() && (mix->own[core].empty() || rng.chance(mix->shared_rate));
+    const std::vector<uint64_t>& lines = use_shared ? mix->shared : mix->own[core];
+    if (lines.empty()) return false;
+
+    // bursts cycling over a few lines build groups
+    if (mix->burst_left[core] == 0 && rng.chance(mix->burst_rate)) {
+      mix->burst_lines[core].clear();
+      int count = rng.range(2, 6);
+      for (int i = 0; i < count; ++i) mix->burst_lines[core].push_back(lines[rng.below(lines.size())]);
+      mix->burst_left[core] = rng.range(6, 24);
+      mix->burst_step[core] = 0;
+    }
+    if (mix->burst_left[core] > 0) {
+      mix->burst_left[core]--;
+      const std::vector<uint64_t>& burst = mix->burst_lines[core];
+      uint64_t step = static_cast<uint64_t>(mix->burst_step[core]++);
+      out = store((burst[step % burst.size()] << 6) + 8 * ((step / burst.size()) % 8), 3, rng.next());
+      out.sta_delay = rng.range(0, mix->max_delay);
+      out.std_delay = rng.range(0, mix->max_delay);
+      return true;
+    }
+    if (rng.chance(mix->fence_rate)) {
+      out = fence();
+      return true;
+    }
+    uint64_t line = lines[rng.below(lines.size())];
+    int size = use_shared ? 3 : rng.range(0, 3);
+    uint64_t addr = (line << 6) + (rng.below(64) & ~((1ull << size) - 1));
+    if (rng.chance(mix->load_rate)) {
+      out = load(addr, rng.chance(0.7) ? size : 3);
+      if (out.size == 3) out.addr &= ~7ull;
+      return true;
+    }
+    out = store(addr, size, rng.next());
+    out.sta_delay = rng.range(0, mix->max_delay);
+    out.std_delay = rng.range(0, mix->max_delay);
+    return true;
+  };
+}
+
+std::vector<uint64_t> shared_lines() {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 16; ++i)
+    lines.push_back(kSharedBase + static_cast<uint64_t>(i % 4) + kModulus * static_cast<uint64_t>(i / 4) +
+                    (i >= 8 ? 37 * static_cast<uint64_t>(i) : 0));
+  return lines;
+}
+
+std::vector<uint64_t> region(int core, int count) {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < count; ++i) lines.push_back(kRegionBase + kRegionStride * static_cast<uint64_t>(core) + static_cast<uint64_t>(i));
+  return lines;
+}
+
+// shared pool on every core, a private region per core, optionally stored once line by line first
+void standard_mix(Harness& h, std::shared_ptr<Mix> mix, int region_lines, bool fill_region, uint32_t active = 0xf) {
+  mix->shared = shared_lines();
+  h.checker.add_lines(Pool::Shared, mix->shared);
+  for (int c = 0; c < kCores; ++c) {
+    mix->active[c] = (active >> c) & 1;
+    mix->own[c] = region(c, region_lines);
+    if (fill_region) mix->fill[c] = mix->own[c];
+    h.checker.add_lines(Pool::Private, mix->own[c]);
+    for (uint64_t line : mix->own[c]) h.checker.private_owner[line] = c;
+    h.cores[c].generator = mix_generator(&h, mix);
+    h.cores[c].flush_rate = 0.01;
+  }
+  h.home.config.snoop_lines = mix->shared;
+  h.home.config.snoop_rate = 0.02;
+}
+
+void wait_filled(std::shared_ptr<Plan> plan, std::shared_ptr<Mix> mix) {
+  plan->add("region stores", [mix](Harness& h) {
+    for (int c = 0; c < kCores; ++c)
+      if (mix->active[c] && (!mix->filled(c) || h.cores[c].rob.size() > 8)) return false;
+    return true;
+  });
+}
+
+// snoops at the highest rate each block accepts, on shared lines, two lines of every set of the
+// block's region and lines that no core touches
+void full_snoop_traffic(Harness& h, uint32_t cores) {
+  h.home.config.snoop_storm = true;
+  h.home.config.storm_core = -1;
+  h.home.config.storm_mask = cores;
+  h.home.config.storm_depth = 8;
+  h.home.config.snoop_rate = 0.0;
+  for (int c = 0; c < kCores; ++c) {
+    std::vector<uint64_t>& lines = h.home.config.storm_lines[c];
+    lines = shared_lines();
+    for (uint64_t line : region(c, 2 * kL1Sets)) lines.push_back(line);
+    for (int i = 0; i < 16; ++i) lines.push_back(kUntouchedBase + static_cast<uint64_t>(c * 64 + i * 7));
+  }
+}
+
+void finish_plan(std::shared_ptr<Plan> plan, uint64_t trailing) {
+  wait_cycles(plan, trailing);
+  action(plan, "end of stimulus", [](Harness& h) { h.stop_stimulus = true; });
+}
+
+TestConfig plan_config(const std::string& name, uint64_t seed, std::shared_ptr<Plan> plan, int cap,
+                       uint32_t commit_mask = 0xf) {
+  TestConfig config;
+  config.name = name;
+  config.seed = seed;
+  config.stimulus_cycles = 1000000;
+  config.max_cycles = 400000;
+  config.commit_mask = commit_mask;
+  config.boot = [plan, cap](Harness& h, int core) { boot_block(h, plan, core, cap, true); };
+  config.every_cycle = [plan](Harness& h, uint64_t) { plan->run(h); };
+  return config;
+}
+
+void require_plan(Harness& h, std::shared_ptr<Plan> plan) {
+  if (!plan->finished) h.fail("firmware plan stopped at step \"" + plan->current + "\"");
+}
+
+void require_cover(Harness& h, const std::string& key) {
+  if (!h.cover[key]) h.fail("cover point not reached: " + key);
+}
+
+uint64_t largest_go_ahead(Harness& h) {
+  uint64_t largest = 0;
+  for (const Port& port : h.home.ports) largest = std::max(largest, port.max_go_ahead);
+  return largest;
+}
+
+// a way disabled while core 0 holds locks in a set whose every way holds a line of its group
+struct LockedSet {
+  std::vector<uint64_t> lines;
+  int stage = 0;
+  int round = 0;
+  int round_lines = 0;
+  int pass = 0;
+  bool measuring = false;
+  bool round_open = false;
+  std::array<uint64_t, 2> requests{};
+  std::array<int, 2> measured_rounds{};
+  uint64_t parked_line = 0;
+  int parked_id = -1;
+  uint64_t stores = 0;
+};
+
+constexpr int kWarmRounds = 3;
+constexpr int kMeasuredRounds = 6;
+
+Generator locked_set_generator(Harness* h, std::shared_ptr<LockedSet> set) {
+  return [h, set](int core, Instr& out) {
+    Core& model = h->cores[core];
+    if (set->stage == 0) {
+      uint64_t n = set->stores++;
+      out = store((set->lines[n % kL1Ways] << 6) + 8 * ((n / kL1Ways) % 8), 3, model.rng.next());
+      return true;
+    }
+    if (set->stage != 2) return false;
+
+    // load rounds over seven and then eight lines of the set, a fence after each round
+    if (set->round_open) {
+      out = fence();
+      set->round_open = false;
+      return true;
+    }
+    if (!model.rob.empty() || !model.fences_waiting.empty()) return false;
+    int pass = set->round < kWarmRounds + kMeasuredRounds ? 0 : 1;
+    int in_pass = set->round - pass * (kWarmRounds + kMeasuredRounds);
+    if (pass == 1 && in_pass >= kWarmRounds + kMeasuredRounds) {
+      set->measuring = false;
+      set->stage = 3;
+      return false;
+    }
+    set->pass = pass;
+    set->measuring = in_pass >= kWarmRounds;
+    if (set->measuring && set->round_lines == 0) set->measured_rounds[static_cast<size_t>(pass)]++;
+    int count = pass == 0 ? kL1Ways - 1 : kL1Ways;
+    out = load((set->lines[static_cast<size_t>(set->round_lines)] << 6) + 8 * static_cast<uint64_t>(set->round % 8));
+    if (++set->round_lines == count) {
+      set->round_lines = 0;
+      set->round++;
+      set->round_open = true;
+    }
+    return true;
+  };
+}
+
+TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
+  auto plan = std::make_shared<Plan>();
+  auto set = std::make_shared<LockedSet>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2, 0xe);
+  uint32_t mask = 0xffu & ~(1u << way);
+  config.setup = [plan, set, mask](Harness& h) {
+    standard_mix(h, std::make_shared<Mix>(), 48, false, 0xe);
+    constexpr uint64_t kSet = 5;
+    for (int k = 0; k < kL1Ways; ++k)
+      set->lines.push_back(0x90000 + kSet + static_cast<uint64_t>(k) * static_cast<uint64_t>(kL1Sets));
+    h.checker.add_lines(Pool::Private, set->lines);
+    for (uint64_t line : set->lines) h.checker.private_owner[line] = 0;
+    h.cores[0].generator = locked_set_generator(&h, set);
+    h.cores[0].flush_rate = 0.0;
+    h.home.config.srsp_ready = 1.0;
+    h.home.config.wdat_ready = 1.0;
+    h.home.config.upgrade_extra_delay = 60;
+    h.home.on_request = [set](int core, int, uint64_t line, uint64_t) {
+      if (core != 0 || !set->measuring) return;
+      if (std::find(set->lines.begin(), set->lines.end(), line) == set->lines.end()) return;
+      set->requests[static_cast<size_t>(set->pass)]++;
+    };
+  };
+
+  // shared snoops to the top line of the set take it to S, so a lock phase holds the lower seven
+  // locked and the top way pinned while its upgrade waits; a snoop parked on rank 6 shows that
+  plan->add("parked snoop in the set", [set](Harness& h) {
+    Port& port = h.home.ports[0];
+    for (auto& entry : port.snoops) {
+      const SnoopRec& snoop = entry.second;
+      if (!snoop.accepted || snoop.responded || h.cycle - snoop.accept_cycle < 14) continue;
+      auto it = std::find(set->lines.begin(), set->lines.end(), snoop.line);
+      if (it == set->lines.end()) continue;
+      long rank = it - set->lines.begin();
+      if (rank >= kL1Ways - 2) {
+        set->parked_line = snoop.line;
+        set->parked_id = entry.first;
+        h.cover["way disable written with rank " + std::to_string(rank) + " of the set locked"]++;
+        set->stage = 1;
+        return true;
+      }
+    }
+    if (h.cycle % 11 == 0) {
+      size_t pick = h.rng.chance(0.5) ? kL1Ways - 1 : kL1Ways - 2;
+      uint64_t line = set->lines[pick];
+      if (h.home.dir[line].active < 0 && h.home.dir[line].waiting.empty() && h.home.ports[0].snp.size() < 2)
+        h.home.start_evict(line, 0, 1u, h.cycle);
+    }
+    return false;
+  });
+  plan->on_written = [set](Harness& h, int core) {
+    if (core != 0 || set->parked_id < 0) return;
+    auto it = h.home.ports[0].snoops.find(set->parked_id);
+    if (it != h.home.ports[0].snoops.end() && it->second.line == set->parked_line && !it->second.responded)
+      h.cover["way disable landed while a snoop to the set was parked"]++;
+    set->parked_id = -1;
+  };
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  ways[0] = mask;
+  change(plan, 0x1, kWayEnable, ways, "way disable");
+  plan->add("core 0 quiet", [set](Harness& h) {
+    if (!h.cores[0].rob.empty() || !h.cores[0].fences_waiting.empty()) return false;
+    set->stage = 2;
+    return true;
+  });
+  plan->add("load rounds", [set](Harness&) { return set->stage == 3; });
+  finish_plan(plan, 500);
+  config.finish = [plan, set](Harness& h) {
+    require_plan(h, plan);
+    require_cover(h, "way disable landed while a snoop to the set was parked");
+    h.figure = plan->figures() + "; requests for the set's lines in " + std::to_string(set->measured_rounds[0]) +
+               " rounds of seven lines " + std::to_string(set->requests[0]) + ", in " + std::to_string(set->measured_rounds[1]) +
+               " rounds of eight lines " + std::to_string(set->requests[1]);
+    if (set->requests[0] != 0) h.fail("seven lines of the set did not stay in its seven enabled ways: " + h.figure);
+    if (set->requests[1] < static_cast<uint64_t>(set->measured_rounds[1]))
+      h.fail("eight lines of the set fit after a way was disabled: " + h.figure);
+  };
+  return config;
+}
+
+// modulus shrink and grow by the firmware procedure on all four cores under traffic
+TestConfig firmware_modulus(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  config.setup = [](Harness& h) {
+    auto mix = std::make_shared<Mix>();
+    mix->burst_rate = 0.12;
+    mix->shared_rate = 0.7;
+    standard_mix(h, mix, 48, false);
+  };
+  std::array<uint32_t, kCores> all;
+  all.fill(0xff);
+  wait_cycles(plan, 1500);
+  procedure(plan, all, kMaxRankLog2 - 1, 0xf, true);
+  wait_cycles(plan, 1500);
+  procedure(plan, all, kMaxRankLog2, 0xf, true);
+  wait_cycles(plan, 1000);
+  procedure(plan, all, kMaxRankLog2 - 3, 0xf, true);
+  wait_cycles(plan, 1000);
+  procedure(plan, all, kMaxRankLog2 - 2, 0xf, true);
+  finish_plan(plan, 1000);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    require_cover(h, "old-epoch group written while a change was busy");
+    h.figure = plan->figures();
+  };
+  return config;
+}
+
+// way disables and enables by the firmware procedure, lowering the cap first
+TestConfig firmware_way_disable(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  config.setup = [](Harness& h) {
+    auto mix = std::make_shared<Mix>();
+    mix->burst_rate = 0.1;
+    standard_mix(h, mix, 64, false);
+  };
+  int four_ways = log2_of(kL1Sets) + 2;
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  wait_cycles(plan, 1500);
+  ways[1] = 0x7f;
+  procedure(plan, ways, four_ways, 0xf, true);
+  wait_cycles(plan, 800);
+  ways[1] = 0x3f;
+  ways[2] = 0xfb;
+  procedure(plan, ways, four_ways, 0xf, true);
+  wait_cycles(plan, 800);
+  ways[1] = 0xbf;
+  procedure(plan, ways, four_ways);
+  wait_cycles(plan, 800);
+  ways.fill(0xff);
+  procedure(plan, ways, kMaxRankLog2);
+  finish_plan(plan, 1000);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    h.figure = plan->figures();
+  };
+  return config;
+}
+
+// change time under full store and snoop traffic, with every way of every set dirty first
+TestConfig reconfig_time(const std::string& name, uint64_t seed, bool backpressure) {
+  auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  auto mix = std::make_shared<Mix>();
+  mix->load_rate = 0.15;
+  mix->shared_rate = 0.3;
+  mix->burst_rate = 0.08;
+  mix->fence_rate = 0.0;
+  mix->max_delay = 1;
+  config.setup = [mix, backpressure](Harness& h) {
+    standard_mix(h, mix, kRegionLines, true);
+    for (Core& core : h.cores) {
+      core.flush_rate = 0.0;
+      core.exec_skip_rate = 0.0;
+    }
+    full_snoop_traffic(h, 0xf);
+    h.home.config.valid_gap = 0.0;
+    h.home.config.max_latency = 12;
+    if (backpressure) {
+      h.home.config.storm_ready = false;
+      h.home.config.srsp_ready = 0.7;
+      h.home.config.wdat_ready = 0.7;
+      h.home.config.outbound_stall_limit = 4;
+    }
+  };
+  int lower = kMaxRankLog2 - 1;
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  wait_filled(plan, mix);
+  wait_cycles(plan, 600);
+  procedure(plan, ways, lower);
+  wait_cycles(plan, 600);
+  for (int c = 0; c < kCores; ++c) ways[c] = 0xffu & ~(1u << (2 * c + 1));
+  procedure(plan, ways, lower);
+  wait_cycles(plan, 1200);
+  for (int c = 0; c < kCores; ++c) ways[c] &= ~(1u << (2 * c));
+  procedure(plan, ways, lower);
+  wait_cycles(plan, 600);
+  ways.fill(0xff);
+  procedure(plan, ways, kMaxRankLog2);
+  finish_plan(plan, 500);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    uint64_t go_ahead = largest_go_ahead(h);
+    uint64_t worst = std::max(plan->worst("way disable"), plan->worst("modulus change"));
+    h.figure = std::to_string(worst) + " cycles worst change, limit " + std::to_string(kChangeLimit) + " (" + plan->figures() +
+               "); largest write-back go-ahead " + std::to_string(go_ahead) + " cycles";
+    if (go_ahead > kGoAheadLimit) h.fail("home node broke its go-ahead bound, so the change times do not count: " + h.figure);
+    require_cover(h, "write-back data");
+  };
+  return config;
+}
+
+// snoops at the highest accepted rate to lines of every kind while way walks run on core 0
+struct WalkSnoops {
+  std::set<uint64_t> snooped;
+  std::set<uint64_t> written_back;
+  uint64_t in_walk = 0;
+};
+
+TestConfig walk_snoops(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  auto seen = std::make_shared<WalkSnoops>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2 - 1);
+  auto mix = std::make_shared<Mix>();
+  mix->shared_rate = 0.4;
+  mix->burst_rate = 0.1;
+  config.setup = [plan, seen, mix](Harness& h) {
+    standard_mix(h, mix, kRegionLines, true);
+    full_snoop_traffic(h, 0x1);
+    h.home.on_request = [plan, seen](int core, int opcode, uint64_t line, uint64_t) {
+      if (core == 0 && opcode == 4 && plan->blocks[0].busy) seen->written_back.insert(line);
+    };
+    Harness* hp = &h;
+    h.home.on_snoop_response = [plan, seen, hp](int core, const SnoopRec& snoop, int opcode, int, uint64_t cycle) {
+      if (core != 0 || !plan->blocks[0].busy) return;
+      seen->in_walk++;
+      seen->snooped.insert(snoop.line);
+      if (cycle - snoop.accept_cycle > 12) hp->cover["snoop parked on a locked line during a walk"]++;
+      if (opcode == 1) hp->cover["snoop to a dirty line during a walk"]++;
+      if (opcode == 0 && (hp->home.dir[snoop.line].holders & 1u)) hp->cover["snoop to a clean line during a walk"]++;
+    };
+  };
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  wait_filled(plan, mix);
+  for (int way : {4, 1, 6}) {
+    wait_cycles(plan, 500);
+    ways[0] = 0xffu & ~(1u << way);
+    procedure(plan, ways, kMaxRankLog2 - 1);
+    wait_cycles(plan, 300);
+    ways[0] = 0xff;
+    procedure(plan, ways, kMaxRankLog2 - 1);
+  }
+  finish_plan(plan, 300);
+  config.finish = [plan, seen](Harness& h) {
+    require_plan(h, plan);
+    uint64_t walked = 0;
+    for (uint64_t line : seen->snooped) walked += seen->written_back.count(line);
+    if (walked) h.cover["snoop to a line that the walk wrote back"] += walked;
+    h.figure = plan->figures() + "; snoops answered during walks " + std::to_string(seen->in_walk) + ", to dirty lines " +
+               std::to_string(h.cover["snoop to a dirty line during a walk"]) + ", clean " +
+               std::to_string(h.cover["snoop to a clean line during a walk"]) + ", parked " +
+               std::to_string(h.cover["snoop parked on a locked line during a walk"]) + ", written back by the walk " +
+               std::to_string(walked);
+    for (const char* key : {"snoop to a dirty line during a walk", "snoop to a clean line during a walk",
+                            "snoop parked on a locked line during a walk", "snoop to a line that the walk wrote back"})
+      require_cover(h, key);
+  };
+  return config;
+}
+
+// refused writes of the change registers, idle and busy, each followed by a read of every register
+void refused(std::shared_ptr<Plan> plan, int core, uint32_t addr, uint32_t value) {
+  auto queued = std::make_shared<bool>(false);
+  plan->add("refused " + hex(addr) + " " + hex(value), [plan, core, addr, value, queued](Harness& h) {
+    if (!*queued) {
+      *queued = true;
+      h.firmware[core].write(addr, value, true);
+      readback(h, plan, core);
+      return false;
+    }
+    return h.firmware[core].idle();
+  });
+}
+
+TestConfig apb_reconfig_errors(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  config.active_cores = 0x1;
+  auto mix = std::make_shared<Mix>();
+  mix->load_rate = 0.2;
+  mix->shared_rate = 0.0;
+  config.setup = [mix](Harness& h) {
+    standard_mix(h, mix, kRegionLines, true, 0x1);
+    h.home.config.snoop_rate = 0.0;
+  };
+  wait_filled(plan, mix);
+  wait_idle(plan, 0x1);
+  action(plan, "read every register", [plan](Harness& h) { readback(h, plan, 0); });
+  wait_idle(plan, 0x1);
+
+  // idle refusals
+  for (uint32_t mask : {0x00u, 0x100u, 0xff00u, 0x3fu, 0xfcu, 0x7eu, 0x5fu, 0xf0u}) refused(plan, 0, kWayEnable, mask);
+  for (uint32_t cap = 0; cap < 4; ++cap) refused(plan, 0, kRankCap, cap);
+  for (uint32_t cap = static_cast<uint32_t>(kMaxRankLog2) + 1; cap < 16; ++cap) refused(plan, 0, kRankCap, cap);
+
+  // refusals while a way walk with dirty lines runs
+  auto stage = std::make_shared<int>(0);
+  plan->add("refusals while busy", [plan, stage](Harness& h) {
+    Firmware& fw = h.firmware[0];
+    if (*stage == 0) {
+      *stage = 1;
+      BlockState& block = plan->blocks[0];
+      block.previous = block.modulus();
+      block.ways = 0x7f;
+      block.epoch = (block.epoch + 1) & 3;
+      block.narrow = block.narrow || block.modulus() != block.previous;
+      block.busy = true;
+      block.done = false;
+      plan->change_index[0] = plan->changes.size();
+      plan->changes.push_back({"way disable", 0, 0, 0});
+      size_t index = plan->changes.size() - 1;
+      Harness* hp = &h;
+      apb_write(fw, kWayEnable, 0x7f, false, [plan, index, hp](uint32_t, bool) { plan->changes[index].written = hp->cycle; });
+      auto busy_check = [hp](const std::string& when) {
+        return [hp, when](uint32_t status, bool) {
+          if (status & kBusy) hp->cover["change busy " + when]++;
+          else hp->fail("core 0: change no longer busy " + when + ", STATUS " + hex(status) + "; busy refusals not checked");
+        };
+      };
+      fw.read_any(kStatus, busy_check("before the refused writes"));
+      fw.write(kWayEnable, 0xff, true);
+      fw.write(kWayEnable, 0x3f, true);
+      fw.write(kWayEnable, 0x7f, true);
+      fw.write(kRankCap, static_cast<uint32_t>(kMaxRankLog2), true);
+      fw.write(kRankCap, 5, true);
+      fw.write(kControl, 1, true);
+      fw.write(kControl, 0);
+      fw.write(kDrainTimer, 100);
+      fw.read(kDrainTimer, 100, kAll);
+      fw.write(kDrainTimer, 64);
+      readback(h, plan, 0);
+      fw.read_any(kStatus, busy_check("after the refused writes"));
+      return false;
+    }
+    return fw.idle();
+  });
+  plan->add("walk done", [plan](Harness& h) {
+    Firmware& fw = h.firmware[0];
+    if (!fw.idle()) return false;
+    Harness* hp = &h;
+    bool done = !plan->blocks[0].busy;
+    if (!done)
+      fw.read_any(kStatus, [plan, hp](uint32_t status, bool) {
+        BlockState& block = plan->blocks[0];
+        check_status(*hp, block, 0, status);
+        if ((status & kDone) && !(status & kBusy)) {
+          plan->changes[plan->change_index[0]].done = hp->cycle;
+          block.busy = false;
+          block.done = true;
+        }
+      });
+    return done;
+  });
+  for (int c = 1; c < kCores; ++c) plan->planned[c].ways = 0xff;
+  plan->planned[0].ways = 0x7f;
+
+  // from 0x7f: two ways newly disabled, none enabled, then one enabled with one disabled
+  refused(plan, 0, kWayEnable, 0x3e);
+  refused(plan, 0, kWayEnable, 0x00);
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  ways[0] = 0xbf;
+  change(plan, 0x1, kWayEnable, ways, "way disable");
+  std::array<uint32_t, kCores> caps;
+  caps.fill(4);
+  change(plan, 0x1, kRankCap, caps, "modulus change");
+  caps.fill(static_cast<uint32_t>(kMaxRankLog2));
+  change(plan, 0x1, kRankCap, caps, "modulus change");
+  commit(plan, 0x1);
+  action(plan, "read every register", [plan](Harness& h) { readback(h, plan, 0); });
+  wait_idle(plan, 0x1);
+  finish_plan(plan, 200);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    require_cover(h, "change busy after the refused writes");
+    h.figure = plan->figures();
+  };
+  return config;
+}
+
+// resets of core 0 in the drain and in the walk of a way disable that changes M, an access in the
+// first cycle after each, then the procedure for a hart reset alone
+struct ResetRun {
+  int target = 0;
+  int attempts = 0;
+  int stage = 0;
+  bool recovered = false;
+  uint64_t reset_cycle = 0;
+};
+
+TestConfig reset_in_change(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  auto run = std::make_shared<ResetRun>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  config.check_apb_in_reset = true;
+  auto mix = std::make_shared<Mix>();
+  mix->shared_rate = 0.6;
+  mix->burst_rate = 0.15;
+  config.setup = [mix](Harness& h) {
+    standard_mix(h, mix, kRegionLines / 2, true);
+    h.firmware[0].drive_in_reset = true;
+  };
+  config.every_cycle = [plan, run](Harness& h, uint64_t) {
+    plan->run(h);
+    if (!h.in_reset[0] || h.cycle < 20) return;
+    if (h.cores[0].inject.empty()) {
+      h.cores[0].inject.push_back(store((kSharedBase << 6) + 16, 3, 0));
+      h.cores[0].inject.push_back(load((kSharedBase + 1) << 6));
+    }
+    if (h.firmware[0].ops.empty() && h.cycle > 20)
+      h.firmware[0].read(kStatus, kStatusReset, kAll, [&h](uint32_t, bool) { h.cover["apb read across a reset in a change"]++; });
+  };
+  config.on_release = [plan, run](Harness& h, int core) {
+    Firmware& fw = h.firmware[core];
+    plan->blocks[core] = BlockState{};
+    fw.read(kWayEnable, 0xff, kAll);
+    fw.read(kRankCap, static_cast<uint32_t>(kMaxRankLog2), kAll);
+    fw.read(kEpoch, 0, kAll);
+    fw.read(kMode, 2, kAll);
+    fw.read(kStatus, kStatusReset, kAll);
+    Harness* hp = &h;
+    fw.write(kRankCap, static_cast<uint32_t>(kMaxRankLog2));
+    BlockState& block = plan->blocks[core];
+    block.epoch = 1;
+    poll_done(h, core, h.cycle + 5000, [hp, plan, run, core](uint32_t status) {
+      BlockState& state = plan->blocks[core];
+      state.done = true;
+      check_status(*hp, state, core, status);
+      Firmware& firmware = hp->firmware[core];
+      firmware.read(kEpoch, 1, kAll);
+      firmware.write(kControl, 1);
+      state.narrow = false;
+      firmware.read(kStatus, state.status(), kAll, [run](uint32_t, bool) { run->recovered = true; });
+    });
+  };
+
+  auto mix_ref = mix;
+  wait_filled(plan, mix_ref);
+  for (int target = 0; target < 2; ++target) {
+    wait_cycles(plan, 800);
+    plan->add(target == 0 ? "reset in the drain" : "reset in the walk", [plan, run, target](Harness& h) {
+      Firmware& fw = h.firmware[0];
+      BlockState& block = plan->blocks[0];
+      Harness* hp = &h;
+      switch (run->stage) {
+        case 0: {
+          if (!fw.idle()) return false;
+          if (++run->attempts > 40) {
+            h.fail("core 0: no status read caught the change in its " + std::string(target == 0 ? "drain" : "walk"));
+            return false;
+          }
+          block.previous = block.modulus();
+          block.ways = 0x7f;
+          block.epoch = (block.epoch + 1) & 3;
+          block.narrow = true;
+          block.busy = true;
+          block.done = false;
+          fw.write(kWayEnable, 0x7f);
+          run->stage = 1;
+          return false;
+        }
+        case 1: {
+          if (!fw.idle()) return false;
+          fw.read_any(kStatus, [plan, run, hp, target](uint32_t status, bool) {
+            BlockState& state = plan->blocks[0];
+            check_status(*hp, state, 0, status);
+            int modulus = static_cast<int>((status >> 8) & 0xf);
+            bool busy = status & kBusy;
+            bool hit = busy && (target == 0 ? modulus == state.previous : modulus == state.modulus());
+            if (hit) {
+              ResetEvent event;
+              event.cycle = hp->cycle + 1;
+              event.cores = 0x1;
+              event.length = 4;
+              hp->config.resets.push_back(event);
+              hp->cover[target == 0 ? "reset while a change drained" : "reset while a way walk ran"]++;
+              run->recovered = false;
+              run->reset_cycle = hp->cycle;
+              run->stage = 3;
+              return;
+            }
+            if (!busy) run->stage = 2;
+          });
+          return false;
+        }
+        case 2: {
+          // the change ended before a read caught the wanted phase: enable the way again and retry
+          if (!fw.idle()) return false;
+          block.previous = block.modulus();
+          block.ways = 0xff;
+          block.epoch = (block.epoch + 1) & 3;
+          block.busy = true;
+          block.done = false;
+          fw.write(kWayEnable, 0xff);
+          poll_done(h, 0, h.cycle + 20000, [plan, hp](uint32_t status) {
+            BlockState& state = plan->blocks[0];
+            state.busy = false;
+            state.done = true;
+            check_status(*hp, state, 0, status);
+          });
+          run->stage = 4;
+          return false;
+        }
+        case 4:
+          if (!fw.idle()) return false;
+          run->stage = 0;
+          return false;
+        default:
+          if (!run->recovered) return false;
+          run->stage = 0;
+          return true;
+      }
+    });
+  }
+  finish_plan(plan, 1500);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    for (const char* key : {"reset while a change drained", "reset while a way walk ran", "apb read across a reset in a change",
+                            "store allocated in the first cycle after reset", "load issued in the first cycle after reset"})
+      require_cover(h, key);
+  };
+  return config;
+}
+
+// core 0 never gets COMMIT after a modulus change and keeps one lock per group
+struct Withheld {
+  std::array<uint32_t, kCores> locks{};
+  std::array<uint32_t, kCores> groups{};
+  std::array<uint32_t, kCores> locks_after{};
+  std::array<uint32_t, kCores> groups_after{};
+};
+
+TestConfig commit_withheld(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  auto counts = std::make_shared<Withheld>();
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2, 0xe);
+  config.watchdog = 5000;
+  config.setup = [](Harness& h) {
+    auto mix = std::make_shared<Mix>();
+    mix->shared_rate = 0.7;
+    mix->burst_rate = 0.12;
+    standard_mix(h, mix, 32, false);
+  };
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  wait_cycles(plan, 1500);
+  procedure(plan, ways, kMaxRankLog2 - 1, 0xe, true);
+  auto read_counts = [counts](bool after) {
+    return [counts, after](Harness& h) {
+      for (int c = 0; c < kCores; ++c) {
+        Firmware& fw = h.firmware[c];
+        fw.read_any(kCntLock, [counts, c, after](uint32_t value, bool) { (after ? counts->locks_after : counts->locks)[c] = value; });
+        fw.read_any(kCntGroup, [counts, c, after](uint32_t value, bool) { (after ? counts->groups_after : counts->groups)[c] = value; });
+      }
+    };
+  };
+  action(plan, "counters after the commit", read_counts(false));
+  wait_idle(plan, 0xf);
+  wait_cycles(plan, 8000);
+  action(plan, "counters at the end", read_counts(true));
+  wait_idle(plan, 0xf);
+  action(plan, "narrow check", [plan](Harness& h) { read_status(h, plan, 0); });
+  finish_plan(plan, 200);
+  config.finish = [plan, counts](Harness& h) {
+    require_plan(h, plan);
+    std::string text;
+    for (int c = 0; c < kCores; ++c) {
+      uint32_t locks = counts->locks_after[c] - counts->locks[c];
+      uint32_t groups = counts->groups_after[c] - counts->groups[c];
+      text += std::string(c ? ", " : "") + "core " + std::to_string(c) + " " + std::to_string(locks) + " locks for " +
+              std::to_string(groups) + " groups";
+    }
+    h.figure = plan->figures() + "; after the commit of cores 1 to 3: " + text;
+    uint32_t locks = counts->locks_after[0] - counts->locks[0];
+    uint32_t groups = counts->groups_after[0] - counts->groups[0];
+    if (groups == 0) h.fail("core 0 wrote no group in narrow mode: " + h.figure);
+    if (locks != groups) h.fail("core 0 took more than one lock per group in narrow mode: " + h.figure);
+  };
+  return config;
+}
+
+}  // namespace
+
+std::vector<TestCase> reconfig_tests() {
+  std::vector<TestCase> tests;
+  tests.push_back({"way_disable_locked", 71, [] { return way_disable_locked("way_disable_locked", 71, 3); }});
+  tests.push_back({"way_disable_locked_2", 9, [] { return way_disable_locked("way_disable_locked_2", 9, 6); }});
+  tests.push_back({"firmware_modulus", 72, [] { return firmware_modulus("firmware_modulus", 72); }});
+  tests.push_back({"firmware_way_disable", 73, [] { return firmware_way_disable("firmware_way_disable", 73); }});
+  for (uint64_t seed : {1ull, 2ull, 3ull}) {
+    std::string name = "reconfig_time_" + std::to_string(seed);
+    tests.push_back({name, 73 + seed, [name, seed] { return reconfig_time(name, 73 + seed, seed == 2); }});
+  }
+  tests.push_back({"dr9_walk_snoops", 77, [] { return walk_snoops("dr9_walk_snoops", 77); }});
+  tests.push_back({"apb_reconfig_errors", 78, [] { return apb_reconfig_errors("apb_reconfig_errors", 78); }});
+  tests.push_back({"reset_in_change", 79, [] { return reset_in_change("reset_in_change", 79); }});
+  tests.push_back({"commit_withheld", 80, [] { return commit_withheld("commit_withheld", 80); }});
+  return tests;
+}
