@@ -36,6 +36,8 @@ Harness
      - clocking, reset schedule, APB firmware, run phases and watchdog
    * - ``dv/tb/hsb_tests.cpp``
      - the test list
+   * - ``dv/tb/hsb_reconfig_tests.cpp``
+     - reconfiguration tests and their firmware model
    * - ``dv/tb/hsb_main.cpp``
      - runner: one named test, a list, or all tests, each in its own process
 
@@ -194,6 +196,13 @@ The largest number of cycles from snoop acceptance to its SnpResp or
 SnpRespData is printed for every run, together with the largest among snoops
 whose outbound channels stayed ready. The 12-cycle limit itself is asserted
 by the design's own checker.
+
+The bound snoop checker also reports, through a DPI-C call, the age at its
+response of every snoop that the 12-cycle assertion covers, which is every
+snoop that was neither parked nor excused by a low ``m_srsp_ready``. Each test
+returns the largest age and the number of such snoops with its result. The
+runner fails a test whose result lacks them, prints the largest age over the
+run above the count line, and counts one more failure when it is above 12.
 
 Tests
 -----
@@ -373,6 +382,109 @@ write-count tests CNT_COMMIT must rise by exactly the 8,000 stores of each
 stream. Each log also lists the
 stores committed in every 500 cycles of each stream.
 
+Reconfiguration tests
+~~~~~~~~~~~~~~~~~~~~~
+
+Every reconfiguration test runs on both builds. The reconfiguration tests
+replace the boot sequence with a firmware model that follows the specification (sections "Reconfiguration" and "Firmware
+procedure"). At boot each block's firmware reads the reset values, writes
+RANK_CAP, reads STATUS until done is set and writes COMMIT. A change is a
+write of WAY_ENABLE or RANK_CAP on one or more blocks, followed by STATUS reads
+on each of them, back to back, until done is set. The model keeps the expected
+way mask, cap, epoch and narrow bit of every block. Every STATUS read during a
+change must show busy or done but not both, the expected narrow bit and either
+the old or the new M. Once done is set, STATUS must show the new M, and EPOCH,
+WAY_ENABLE and RANK_CAP must read back the expected values. The change time is
+counted from the cycle in which the write completes to the first STATUS read
+that returns done, so it exceeds the block's own time by at most two cycles.
+
+The model runs the firmware procedure in its order: a lower cap on all four
+blocks, each read until done, then WAY_ENABLE on the blocks whose ways change,
+then a higher cap on all four, and COMMIT last. The home node's snoop filter is
+not repartitioned, so each test chooses its caps.
+
+The traffic mixes 8-byte stores to 16 shared lines, which include rank ties
+and set conflicts, with stores and loads of every size to lines of each core's
+own, store bursts over two to six lines that build groups, flushes and fences.
+Where a test needs dirty ways, each core first stores once to every line of a
+region of ``L1_SETS x L1_WAYS`` lines, which fills every way of every set.
+Under full snoop traffic the home node keeps up to eight snoops queued for a
+block and presents one whenever ``m_snp_ready`` allows, on the shared lines,
+on two lines of every set of the block's region and on 16 lines that no core
+uses.
+
+The time tests keep the bounds of "Write-back budget". Messages take 1 to 12
+cycles in each direction and responses have no random gaps. The home node
+measures every go-ahead from the acceptance of the WriteBack, less the time
+that the line waited for earlier transactions, and a run whose largest
+go-ahead exceeds 40 cycles fails, because its change times would not count.
+Where ``m_srsp_ready`` and ``m_wdat_ready`` are random, neither stays low for
+more than four cycles in a row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - what it measures
+   * - ``way_disable_locked``, ``_2``
+     - Core 0 stores in turn to eight lines of one set, one for each way, so
+       that every group holds all eight. SnpShared to the two lines of highest
+       rank makes a lock phase wait on an Upgrade with the lower lines locked.
+       WAY_ENABLE (way 3, way 6) is written on core 0 while a snoop to the line
+       of rank 6 is parked. The change must complete with M halved and narrow
+       mode on. Core 0 then loads seven lines of the set in rounds, which must
+       cause no request after three rounds, and then all eight, which must
+       cause at least one request a round. Cores 1 to 3 run mixed traffic.
+     - change time, requests in the measured rounds
+   * - ``firmware_modulus``
+     - The cap is lowered by one, raised back, lowered by three and raised by
+       one, each by the procedure on all four cores under traffic with many
+       bursts. A group must be written while a change is busy, which shows an
+       old-epoch group drained during the change.
+     - change times
+   * - ``firmware_way_disable``
+     - By the procedure: the cap is lowered to ``L1_SETS x 4`` and way 7 is
+       disabled on core 1; way 6 on core 1 and way 2 on core 2 are disabled in
+       one step; way 7 on core 1 is enabled again; every way is enabled and
+       the cap raised.
+     - change times
+   * - ``reconfig_time_1`` to ``_3``
+     - Full store and snoop traffic on all four cores with every way dirty.
+       The cap is lowered on all four cores, then one way is disabled on every
+       core, then a second one, then every way is enabled and the cap raised.
+       Each change must be done within 2,000 cycles. In ``_2``,
+       ``m_srsp_ready`` and ``m_wdat_ready`` are high 70 percent of the time.
+     - worst change time (the test's figure), largest go-ahead
+   * - ``dr9_walk_snoops``
+     - Core 0 fills its region and runs full snoop traffic while three way
+       disables, each followed by an enable, run on it. Snoops answered during
+       the changes must include a dirty line, a clean line, a parked line and
+       a line that the walk wrote back.
+     - snoops of each kind during the changes
+   * - ``apb_reconfig_errors``
+     - Every refused write of the reconfiguration table, when idle and during
+       a way walk over dirty lines, each followed by reads of MODE,
+       DRAIN_TIMER, WATERMARK, WAY_ENABLE, RANK_CAP, EPOCH and STATUS. STATUS
+       must show busy before and after the writes made during the walk.
+       CONTROL with COMMIT clear and DRAIN_TIMER are accepted while busy. From
+       a mask of 0x7F, 0x3E is refused and 0xBF is accepted, and the cap
+       takes its lowest value.
+     - none
+   * - ``reset_in_change``
+     - Core 0 is reset while a way disable that changes M drains (STATUS busy
+       with the old M) and while its walk runs (busy with the new M), with a
+       store, a load and an APB read in the first cycle after each reset. The
+       reset values must read back, and the procedure for a hart reset alone
+       must complete while the other cores run.
+     - none
+   * - ``commit_withheld``
+     - The cap is lowered on all four cores and COMMIT is written on cores 1 to
+       3 only. Core 0 stays in narrow mode for 8,000 cycles of traffic on
+       lines that it shares with the others, with a 5,000-cycle watchdog, and
+       its CNT_LOCK must rise exactly as much as its CNT_GROUP.
+     - locks and groups of each core
+
 Running
 -------
 
@@ -478,12 +590,9 @@ cores.
 Not covered
 -----------
 
-* Way disable and a change of the rank modulus while running (the
-  specification refuses WAY_ENABLE writes in this release). When they are
-  built, the reconfiguration test must disable a way whose every line is
-  dirty, under full store and snoop traffic, with the home node's go-ahead
-  latency at the largest value the specification allows, and check the
-  2,000-cycle budget.
+* A repartition of the snoop filter within the firmware procedure.
+* The notices of the way walk line by line, and the invalid lines after a
+  reset during a change other than through the reset values.
 * DRAIN_TIMER and WATERMARK values other than their reset values under
   traffic. Their registers are tested, their effect on sealing is not.
 * A read of CONTROL, which the register table does not define.

@@ -355,8 +355,6 @@ void boot_block(Harness& h, std::shared_ptr<Plan> plan, int core, int cap, bool 
   block.cap = cap;
   block.epoch = 1;
   block.done = true;
-  plan->planned[core] = block;
-  if (commit_now) plan->planned[core].narrow = false;
   Harness* hp = &h;
   poll_done(h, core, h.cycle + 5000, [hp, plan, core, commit_now](uint32_t status) {
     BlockState& state = plan->blocks[core];
@@ -528,6 +526,7 @@ TestConfig plan_config(const std::string& name, uint64_t seed, std::shared_ptr<P
   config.stimulus_cycles = 1000000;
   config.max_cycles = 400000;
   config.commit_mask = commit_mask;
+  for (BlockState& block : plan->planned) block.cap = cap;
   config.boot = [plan, cap](Harness& h, int core) { boot_block(h, plan, core, cap, true); };
   config.every_cycle = [plan](Harness& h, uint64_t) { plan->run(h); };
   return config;
