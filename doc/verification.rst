@@ -469,7 +469,8 @@ more than four cycles in a row.
        must show busy before and after the writes made during the walk.
        CONTROL with COMMIT clear and DRAIN_TIMER are accepted while busy. From
        a mask of 0x7F, 0x3E is refused and 0xBF is accepted, and the cap
-       takes its lowest value.
+       takes its lowest value. Enabling every way again restores the M of the
+       last commit, and narrow mode must stay on until COMMIT.
      - none
    * - ``reset_in_change``
      - Core 0 is reset while a way disable that changes M drains (STATUS busy

@@ -968,6 +968,10 @@ TestConfig apb_reconfig_errors(const std::string& name, uint64_t seed) {
   change(plan, 0x1, kRankCap, caps, "modulus change");
   caps.fill(static_cast<uint32_t>(kMaxRankLog2));
   change(plan, 0x1, kRankCap, caps, "modulus change");
+
+  // back to the M of the last commit, which must not end narrow mode
+  ways[0] = 0xff;
+  change(plan, 0x1, kWayEnable, ways, "way enable");
   commit(plan, 0x1);
   action(plan, "read every register", [plan](Harness& h) { readback(h, plan, 0); });
   wait_idle(plan, 0x1);
