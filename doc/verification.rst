@@ -409,9 +409,9 @@ own, store bursts over two to six lines that build groups, flushes and fences.
 Where a test needs dirty ways, each core first stores once to every line of a
 region of ``L1_SETS x L1_WAYS`` lines, which fills every way of every set.
 Under full snoop traffic the home node keeps up to eight snoops queued for a
-block and presents one whenever ``m_snp_ready`` allows, on the shared lines,
-on two lines of every set of the block's region and on 16 lines that no core
-uses.
+block and presents one whenever ``m_snp_ready`` allows. A third of them go to
+the shared lines, the only ones that are ever locked, and the rest to two lines
+of every set of the block's region and to 16 lines that no core uses.
 
 The time tests keep the bounds of "Write-back budget". Messages take 1 to 12
 cycles in each direction and responses have no random gaps. The home node
@@ -430,7 +430,9 @@ more than four cycles in a row.
    * - ``way_disable_locked``, ``_2``
      - Core 0 stores in turn to eight lines of one set, one for each way, so
        that every group holds all eight. SnpShared to the two lines of highest
-       rank makes a lock phase wait on an Upgrade with the lower lines locked.
+       rank takes them to S, and the home node delays every ownership grant of
+       the top line by 80 cycles, so a lock phase waits for it with the lower
+       lines locked.
        WAY_ENABLE (way 3, way 6) is written on core 0 while a snoop to the line
        of rank 6 is parked. The change must complete with M halved and narrow
        mode on. Core 0 then loads seven lines of the set in rounds, which must

@@ -261,7 +261,7 @@ void Home::send_rsp(int core, int opcode, int id, uint64_t cycle, uint64_t extra
   port.rsp.push_back(msg);
 }
 
-void Home::send_data(int core, int id, int state, const Line& data, uint64_t cycle) {
+void Home::send_data(int core, int id, int state, const Line& data, uint64_t cycle, uint64_t extra) {
   Port& port = ports[core];
   for (int beat = 0; beat < 2; ++beat) {
     OutMsg msg;
@@ -269,7 +269,7 @@ void Home::send_data(int core, int id, int state, const Line& data, uint64_t cyc
     msg.state = state;
     msg.beat = beat;
     msg.data = data;
-    msg.when = port.last_rdat_when = std::max(port.last_rdat_when, cycle + (beat ? 0 : latency()));
+    msg.when = port.last_rdat_when = std::max(port.last_rdat_when, cycle + (beat ? 0 : latency() + extra));
     port.rdat.push_back(msg);
   }
 }
@@ -451,6 +451,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
 
   // snoops answered, grant
   Line& data = mem(txn.line);
+  uint64_t slow = config.slow_lines.count(txn.line) ? config.slow_extra : 0;
   switch (txn.type) {
     case HomeTxn::Type::ReadShared: {
       bool alone = (entry.holders & ~bit) == 0;
@@ -476,17 +477,17 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
       }
       [[fallthrough]];
     case HomeTxn::Type::ReadUnique:
-      send_data(txn.core, txn.id, 1, data, cycle);
+      send_data(txn.core, txn.id, 1, data, cycle, slow);
       entry.owner = txn.core;
       entry.holders = bit;
       txn.waiting_ack = true;
       break;
     case HomeTxn::Type::Upgrade:
       if (txn.dataless && (entry.holders & bit)) {
-        send_rsp(txn.core, 0, txn.id, cycle, config.upgrade_extra_delay);
+        send_rsp(txn.core, 0, txn.id, cycle, config.upgrade_extra_delay + slow);
         harness->cover["upgrade dataless"]++;
       } else {
-        send_data(txn.core, txn.id, 1, data, cycle);
+        send_data(txn.core, txn.id, 1, data, cycle, slow);
         upgrades_with_data++;
         harness->cover["upgrade answered with data"]++;
       }

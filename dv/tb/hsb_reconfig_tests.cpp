@@ -497,8 +497,8 @@ void wait_filled(std::shared_ptr<Plan> plan, std::shared_ptr<Mix> mix) {
   });
 }
 
-// snoops at the highest rate each block accepts, on shared lines, two lines of every set of the
-// block's region and lines that no core touches
+// snoops at the highest rate each block accepts, on shared lines (weighted, because only they are
+// ever locked), two lines of every set of the block's region and lines that no core touches
 void full_snoop_traffic(Harness& h, uint32_t cores) {
   h.home.config.snoop_storm = true;
   h.home.config.storm_core = -1;
@@ -507,7 +507,8 @@ void full_snoop_traffic(Harness& h, uint32_t cores) {
   h.home.config.snoop_rate = 0.0;
   for (int c = 0; c < kCores; ++c) {
     std::vector<uint64_t>& lines = h.home.config.storm_lines[c];
-    lines = shared_lines();
+    for (int copy = 0; copy < 8; ++copy)
+      for (uint64_t line : shared_lines()) lines.push_back(line);
     for (uint64_t line : region(c, 2 * kL1Sets)) lines.push_back(line);
     for (int i = 0; i < 16; ++i) lines.push_back(kUntouchedBase + static_cast<uint64_t>(c * 64 + i * 7));
   }
@@ -619,7 +620,8 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
     h.cores[0].flush_rate = 0.0;
     h.home.config.srsp_ready = 1.0;
     h.home.config.wdat_ready = 1.0;
-    h.home.config.upgrade_extra_delay = 60;
+    h.home.config.slow_lines = {set->lines[kL1Ways - 1]};
+    h.home.config.slow_extra = 80;
     h.home.on_request = [set](int core, int, uint64_t line, uint64_t) {
       if (core != 0 || !set->measuring) return;
       if (std::find(set->lines.begin(), set->lines.end(), line) == set->lines.end()) return;
@@ -627,8 +629,8 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
     };
   };
 
-  // shared snoops to the top line of the set take it to S, so a lock phase holds the lower seven
-  // locked and the top way pinned while its upgrade waits; a snoop parked on rank 6 shows that
+  // shared snoops to the top line of the set take it to S and the home grants it back late, so a lock
+  // phase holds the lower seven locked while it waits; a snoop parked on rank 6 shows that
   plan->add("parked snoop in the set", [set](Harness& h) {
     Port& port = h.home.ports[0];
     for (auto& entry : port.snoops) {

@@ -190,6 +190,8 @@ struct HomeConfig {
   std::array<std::vector<uint64_t>, kCores> storm_lines;
   bool storm_ready = true;
   int storm_depth = 2;
+  std::set<uint64_t> slow_lines;
+  uint64_t slow_extra = 0;
   int outbound_stall_limit = 0;
 };
 
@@ -367,7 +369,7 @@ class Home {
   void finish(HomeTxn& txn, uint64_t cycle);
   void write_memory(uint64_t line, const Line& data, int core, uint64_t cycle);
   void release_filter(uint64_t line);
-  void send_data(int core, int id, int state, const Line& data, uint64_t cycle);
+  void send_data(int core, int id, int state, const Line& data, uint64_t cycle, uint64_t extra = 0);
   void send_rsp(int core, int opcode, int id, uint64_t cycle, uint64_t extra = 0);
   int filter_set(uint64_t line) const;
   std::set<uint64_t> pending_lines;
