@@ -640,6 +640,8 @@ void Home::step(uint64_t cycle) {
     if (!dir[line].waiting.empty()) pending_lines.insert(line);
   }
 
+  if (!collect_queue.empty()) collect_more(cycle);
+
   // home-originated snoops
   if (!config.snoop_lines.empty()) {
     if (config.snoop_storm) {
@@ -791,11 +793,25 @@ void Home::home_reset(uint64_t cycle) {
 
 void Home::collect_all(uint64_t cycle) {
   for (auto& entry : dir)
-    if (entry.second.holders) start_evict(entry.first, 1, entry.second.holders, cycle);
+    if (entry.second.holders) collect_queue.push_back(entry.first);
+  collect_more(cycle);
+}
+
+// a block can hold more lines than there are snoop ids, so the collection waits for free ids
+void Home::collect_more(uint64_t cycle) {
+  constexpr size_t kCollectSnoops = 192;
+  while (!collect_queue.empty()) {
+    LineDir& entry = dir[collect_queue.front()];
+    for (int c = 0; c < kCores; ++c)
+      if (((entry.holders >> c) & 1) && ports[c].snoops.size() >= kCollectSnoops) return;
+    uint64_t line = collect_queue.front();
+    collect_queue.pop_front();
+    if (entry.holders) start_evict(line, 1, entry.holders, cycle);
+  }
 }
 
 bool Home::quiet() const {
-  if (!txns.empty()) return false;
+  if (!txns.empty() || !collect_queue.empty()) return false;
   for (const Port& port : ports) {
     if (!port.rsp.empty() || !port.rdat.empty() || !port.snp.empty() || !port.inbound.empty()) return false;
     if (!port.snoops.empty()) return false;

@@ -355,6 +355,8 @@ class Home {
   void home_reset(uint64_t cycle);
   int start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle, bool back_invalidation = false);
   void collect_all(uint64_t cycle);
+  void collect_more(uint64_t cycle);
+  std::deque<uint64_t> collect_queue;
   bool quiet() const;
   std::string describe() const;
 
