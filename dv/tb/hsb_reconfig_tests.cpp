@@ -820,6 +820,10 @@ TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   config.setup = [plan, seen, mix](Harness& h) {
     standard_mix(h, mix, kRegionLines, true);
     full_snoop_traffic(h, 0x1);
+
+    // late ownership grants of the shared lines keep lock phases, and so the drains, long
+    for (uint64_t line : mix->shared) h.home.config.slow_lines.insert(line);
+    h.home.config.slow_extra = 30;
     h.home.on_request = [plan, seen](int core, int opcode, uint64_t line, uint64_t) {
       if (core == 0 && opcode == 4 && plan->blocks[0].busy) seen->written_back.insert(line);
     };
