@@ -759,8 +759,13 @@ TestConfig reconfig_time(const std::string& name, uint64_t seed, bool backpressu
   mix->burst_rate = 0.08;
   mix->fence_rate = 0.0;
   mix->max_delay = 1;
-  config.setup = [mix, backpressure](Harness& h) {
+  config.setup = [plan, mix, backpressure](Harness& h) {
     standard_mix(h, mix, kRegionLines, true);
+    Harness* hp = &h;
+    h.home.on_request = [plan, hp](int core, int opcode, uint64_t, uint64_t) {
+      if (opcode != 4 || !plan->blocks[core].busy) return;
+      if (plan->changes[plan->change_index[core]].kind == "way disable") hp->cover["write-back during a way disable"]++;
+    };
     for (Core& core : h.cores) {
       core.flush_rate = 0.0;
       core.exec_skip_rate = 0.0;
@@ -796,9 +801,10 @@ TestConfig reconfig_time(const std::string& name, uint64_t seed, bool backpressu
     uint64_t go_ahead = largest_go_ahead(h);
     uint64_t worst = std::max(plan->worst("way disable"), plan->worst("modulus change"));
     h.figure = std::to_string(worst) + " cycles worst change, limit " + std::to_string(kChangeLimit) + " (" + plan->figures() +
-               "); largest write-back go-ahead " + std::to_string(go_ahead) + " cycles";
+               "); write-backs during way disables " + std::to_string(h.cover["write-back during a way disable"]) +
+               ", largest write-back go-ahead " + std::to_string(go_ahead) + " cycles";
     if (go_ahead > kGoAheadLimit) h.fail("home node broke its go-ahead bound, so the change times do not count: " + h.figure);
-    require_cover(h, "write-back data");
+    require_cover(h, "write-back during a way disable");
   };
   return config;
 }
