@@ -557,6 +557,7 @@ struct LockedSet {
   bool measuring = false;
   bool round_open = false;
   std::array<uint64_t, 2> requests{};
+  std::vector<std::string> seen;
   std::array<int, 2> measured_rounds{};
   uint64_t parked_line = 0;
   int parked_id = -1;
@@ -622,10 +623,13 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
     h.home.config.wdat_ready = 1.0;
     h.home.config.slow_lines = {set->lines[kL1Ways - 1]};
     h.home.config.slow_extra = 80;
-    h.home.on_request = [set](int core, int, uint64_t line, uint64_t) {
+    h.home.on_request = [set](int core, int opcode, uint64_t line, uint64_t cycle) {
       if (core != 0 || !set->measuring) return;
       if (std::find(set->lines.begin(), set->lines.end(), line) == set->lines.end()) return;
       set->requests[static_cast<size_t>(set->pass)]++;
+      if (set->seen.size() < 40)
+        set->seen.push_back("cycle " + std::to_string(cycle) + " round " + std::to_string(set->round) + " opcode " +
+                            std::to_string(opcode) + " line " + hex(line));
     };
   };
 
@@ -676,6 +680,7 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
   config.finish = [plan, set](Harness& h) {
     require_plan(h, plan);
     require_cover(h, "way disable landed while a snoop to the set was parked");
+    for (const std::string& text : set->seen) h.note("request in a measured round: " + text);
     h.figure = plan->figures() + "; requests for the set's lines in " + std::to_string(set->measured_rounds[0]) +
                " rounds of seven lines " + std::to_string(set->requests[0]) + ", in " + std::to_string(set->measured_rounds[1]) +
                " rounds of eight lines " + std::to_string(set->requests[1]);
