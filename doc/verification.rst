@@ -435,7 +435,8 @@ more than four cycles in a row.
        lines locked.
        WAY_ENABLE (way 3, way 6) is written on core 0 while a snoop to the line
        of rank 6 is parked. The change must complete with M halved and narrow
-       mode on. Core 0 then loads seven lines of the set in rounds, which must
+       mode on. The home node then takes the set's lines to S, and core 0
+       loads seven lines of the set in rounds, which must
        cause no request after three rounds, and then all eight, which must
        cause at least one request a round. Cores 1 to 3 run mixed traffic.
      - change time, requests in the measured rounds

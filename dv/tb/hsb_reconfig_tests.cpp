@@ -671,7 +671,20 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
   ways[0] = mask;
   change(plan, 0x1, kWayEnable, ways, "way disable");
   plan->add("core 0 quiet", [set](Harness& h) {
-    if (!h.cores[0].rob.empty() || !h.cores[0].fences_waiting.empty()) return false;
+    return h.cores[0].rob.empty() && h.cores[0].fences_waiting.empty();
+  });
+
+  // clean lines make every fill of the load rounds allocate, because a fill whose victim is dirty
+  // may complete without allocating when no write-back buffer is free
+  auto cleaned = std::make_shared<bool>(false);
+  plan->add("set lines cleaned", [set, cleaned](Harness& h) {
+    if (!*cleaned) {
+      *cleaned = true;
+      for (uint64_t line : set->lines) h.home.start_evict(line, 0, 1u, h.cycle);
+      return false;
+    }
+    for (uint64_t line : set->lines)
+      if (h.home.dir[line].active >= 0 || !h.home.dir[line].waiting.empty()) return false;
     set->stage = 2;
     return true;
   });
