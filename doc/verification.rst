@@ -461,7 +461,9 @@ more than four cycles in a row.
      - worst change time (the test's figure), largest go-ahead
    * - ``dr9_walk_snoops``
      - Core 0 fills its region and runs full snoop traffic while three way
-       disables, each followed by an enable, run on it. The home node delays
+       disables, each followed by an enable, run on it. Its snoops cover the
+       whole region, so that some of them find lines that the walk writes
+       back. The home node delays
        every ownership grant of a shared line by 30 cycles, so lock phases and
        drains are long. Snoops answered during
        the changes must include a dirty line, a clean line, a parked line and

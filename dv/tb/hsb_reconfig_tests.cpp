@@ -498,8 +498,8 @@ void wait_filled(std::shared_ptr<Plan> plan, std::shared_ptr<Mix> mix) {
 }
 
 // snoops at the highest rate each block accepts, on shared lines (weighted, because only they are
-// ever locked), two lines of every set of the block's region and lines that no core touches
-void full_snoop_traffic(Harness& h, uint32_t cores) {
+// ever locked), lines of the block's region and lines that no core touches
+void full_snoop_traffic(Harness& h, uint32_t cores, int region_lines = 2 * kL1Sets) {
   h.home.config.snoop_storm = true;
   h.home.config.storm_core = -1;
   h.home.config.storm_mask = cores;
@@ -509,7 +509,7 @@ void full_snoop_traffic(Harness& h, uint32_t cores) {
     std::vector<uint64_t>& lines = h.home.config.storm_lines[c];
     for (int copy = 0; copy < 8; ++copy)
       for (uint64_t line : shared_lines()) lines.push_back(line);
-    for (uint64_t line : region(c, 2 * kL1Sets)) lines.push_back(line);
+    for (uint64_t line : region(c, region_lines)) lines.push_back(line);
     for (int i = 0; i < 16; ++i) lines.push_back(kUntouchedBase + static_cast<uint64_t>(c * 64 + i * 7));
   }
 }
@@ -843,7 +843,7 @@ TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   mix->burst_rate = 0.1;
   config.setup = [plan, seen, mix](Harness& h) {
     standard_mix(h, mix, kRegionLines, true);
-    full_snoop_traffic(h, 0x1);
+    full_snoop_traffic(h, 0x1, kRegionLines);
 
     // late ownership grants of the shared lines keep lock phases, and so the drains, long
     for (uint64_t line : mix->shared) h.home.config.slow_lines.insert(line);
