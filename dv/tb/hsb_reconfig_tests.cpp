@@ -670,8 +670,15 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
   ways.fill(0xff);
   ways[0] = mask;
   change(plan, 0x1, kWayEnable, ways, "way disable");
-  plan->add("core 0 quiet", [set](Harness& h) {
-    return h.cores[0].rob.empty() && h.cores[0].fences_waiting.empty();
+  // a fence done shows that the store buffer has drained
+  auto fenced = std::make_shared<bool>(false);
+  plan->add("core 0 fenced", [fenced](Harness& h) {
+    if (!*fenced) {
+      *fenced = true;
+      h.cores[0].inject.push_back(fence());
+      return false;
+    }
+    return h.cores[0].rob.empty() && h.cores[0].fences_waiting.empty() && h.cores[0].inject.empty();
   });
 
   // clean lines make every fill of the load rounds allocate, because a fill whose victim is dirty
