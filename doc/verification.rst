@@ -493,6 +493,10 @@ more than four cycles in a row.
        its CNT_LOCK must rise exactly as much as its CNT_GROUP.
      - locks and groups of each core
 
+On the design of this release every reconfiguration test stops at boot,
+because STATUS never shows done after a RANK_CAP write, and each is listed in
+the known-failure list.
+
 Running
 -------
 
