@@ -188,6 +188,13 @@ struct HomeConfig {
   int storm_core = -1;
   std::vector<uint64_t> snoop_lines;
   uint64_t upgrade_extra_delay = 0;
+  uint32_t storm_mask = 0;
+  std::array<std::vector<uint64_t>, kCores> storm_lines;
+  bool storm_ready = true;
+  int storm_depth = 2;
+  std::set<uint64_t> slow_lines;
+  uint64_t slow_extra = 0;
+  int outbound_stall_limit = 0;
 };
 
 struct BlockTxn {
@@ -198,6 +205,7 @@ struct BlockTxn {
   bool snooped_with_data = false;
   int data_beats = 0;
   uint64_t start_cycle = 0;
+  uint64_t line_wait = 0;
 };
 
 struct SnoopRec {
@@ -322,6 +330,10 @@ struct Port {
   uint64_t snoops_nacked = 0;
   uint64_t srsp_stall_cycles = 0;
   std::deque<NackedPrefetch> nacked_prefetches;
+  // bounded outbound backpressure and write-back go-ahead latency
+  int srsp_low_run = 0;
+  int wdat_low_run = 0;
+  uint64_t max_go_ahead = 0;
 };
 
 class Home {
@@ -344,6 +356,8 @@ class Home {
   uint64_t upgrades_with_data = 0;
   uint64_t cancelled_writebacks = 0;
   uint64_t requests_waited = 0;
+  std::function<void(int core, int opcode, uint64_t line, uint64_t cycle)> on_request;
+  std::function<void(int core, const SnoopRec& snoop, int opcode, int state, uint64_t cycle)> on_snoop_response;
 
   Line& mem(uint64_t line);
   void sample(int core, Vhsb_top* top, uint64_t cycle);
@@ -369,7 +383,7 @@ class Home {
   void finish(HomeTxn& txn, uint64_t cycle);
   void write_memory(uint64_t line, const Line& data, int core, uint64_t cycle);
   void release_filter(uint64_t line);
-  void send_data(int core, int id, int state, const Line& data, uint64_t cycle);
+  void send_data(int core, int id, int state, const Line& data, uint64_t cycle, uint64_t extra = 0);
   void send_rsp(int core, int opcode, int id, uint64_t cycle, uint64_t extra = 0);
   int filter_set(uint64_t line) const;
   std::set<uint64_t> pending_lines;
@@ -574,5 +588,13 @@ std::vector<TestCase> path_tests();
 std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
+std::vector<TestCase> reconfig_tests();
+
+// snoop answer ages reported by the bound snoop checker, for snoops that were neither parked nor excused
+struct SnoopAnswerFigure {
+  uint64_t largest = 0;
+  uint64_t count = 0;
+};
+extern SnoopAnswerFigure snoop_answer_figure;
 std::string hex(uint64_t v);
 uint64_t amo_compute(int op, int size, uint64_t old_value, uint64_t operand);
