@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test mutants model synth clean
 
 all: lint elab test
 
@@ -126,6 +126,21 @@ model:
 	$(call model_build,maint_slot)
 	! $(MODEL_DIR)/maint_slot > $(MODEL_DIR)/maint_slot.log
 	grep -q "op acts on a stale tag" $(MODEL_DIR)/maint_slot.log
+
+# synthesis and timing, outside ci
+
+SYN_BUILD ?= large
+SYN_WORK = $(abspath $(BUILD))/flow
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/hsb_$(SYN_BUILD)/base
+SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK) HSB_BUILD=$(SYN_BUILD)
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	rm -f $(SYN_REPORTS)/hsb_summary.txt
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+	$(PYTHON) syn/report.py $(SYN_REPORTS)/hsb_summary.txt
 
 clean:
 	rm -rf $(BUILD)

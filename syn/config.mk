@@ -1,0 +1,40 @@
+HSB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+HSB_BUILD ?= large
+
+export PLATFORM = asap7
+export DESIGN_NAME = hsb_top
+export DESIGN_NICKNAME = hsb_$(HSB_BUILD)
+
+export VERILOG_FILES := $(addprefix $(HSB_ROOT)/,$(filter %.v,$(shell cat $(HSB_ROOT)/rtl/hsb.f)))
+export VERILOG_INCLUDE_DIRS = $(HSB_ROOT)/rtl
+export VERILOG_DEFINES = -D HSB_ASAP7_MACROS
+export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
+
+ifeq ($(HSB_BUILD),small)
+export VERILOG_TOP_PARAMS = SQ_ENTRIES 32 SB_ENTRIES 16 LOAD_PORTS 1 COMMIT_WIDTH 1 \
+	L1_SETS 64 MSHRS 8 GROUP_LINES 8
+endif
+
+# front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# macros of the data banks and tag copies
+HSB_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(HSB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(HSB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# slow corner for mapping, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# layout
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,17 @@
+set clock_period 2500
+set input_max 500
+set input_min 50
+set output_max 500
+set output_min 0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $input_max $inputs
+set_input_delay -clock clk -min $input_min $inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# the reset net is one unbuffered fanout of every control register until
+# placement inserts its tree, so its paths are left out before placement
+set_false_path -from [get_ports rst]
