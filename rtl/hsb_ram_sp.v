@@ -28,6 +28,9 @@ module hsb_ram_sp #(
   reg  [                   PAD_BITS-1:0] pad_wdata;
   wire [              ROWS*PAD_BITS-1:0] row_rdata;
   reg  [                SELECT_BITS-1:0] select_reg;
+  reg                                    read_last_reg;
+  reg  [                      WIDTH-1:0] hold_reg;
+  wire [                      WIDTH-1:0] macro_rdata;
 
   wire [            MACRO_ADDR_BITS-1:0] macro_addr = full_addr[MACRO_ADDR_BITS-1:0];
   wire [                SELECT_BITS-1:0] select = full_addr[MACRO_ADDR_BITS+:SELECT_BITS];
@@ -76,14 +79,20 @@ module hsb_ram_sp #(
     end
   endgenerate
 
-  // the macros drive rd_out on every enabled cycle, so rdata is only good in the cycle after a read
+  // the macros change rd_out on every enabled cycle, writes included, so the row
+  // read last is kept here to hold rdata until the next read
   always @(posedge clk) begin
+    read_last_reg <= en && !we;
     if (en && !we) begin
       select_reg <= select;
     end
+    if (read_last_reg) begin
+      hold_reg <= macro_rdata;
+    end
   end
 
-  assign rdata = row_rdata[select_reg*PAD_BITS+:WIDTH];
+  assign macro_rdata = row_rdata[select_reg*PAD_BITS+:WIDTH];
+  assign rdata = read_last_reg ? macro_rdata : hold_reg;
 
 `else
 
