@@ -130,10 +130,12 @@ model:
 # synthesis and timing, outside ci
 
 SYN_BUILD ?= large
+SYN_UNIT ?=
 SYN_WORK = $(abspath $(BUILD))/flow
-SYN_REPORTS = $(SYN_WORK)/reports/asap7/hsb_$(SYN_BUILD)/base
+SYN_NAME = $(if $(SYN_UNIT),hsb_unit_$(SYN_UNIT),hsb_$(SYN_BUILD))
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_NAME)/base
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(SYN_WORK) HSB_BUILD=$(SYN_BUILD)
+	WORK_HOME=$(SYN_WORK) HSB_BUILD=$(SYN_BUILD) HSB_UNIT=$(SYN_UNIT)
 
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }

@@ -1,16 +1,24 @@
 HSB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 HSB_BUILD ?= large
+HSB_UNIT ?=
 
 export PLATFORM = asap7
+
+# whole block, or one unit at the defaults of its parameters, which are the large build
+ifeq ($(HSB_UNIT),)
 export DESIGN_NAME = hsb_top
 export DESIGN_NICKNAME = hsb_$(HSB_BUILD)
+else
+export DESIGN_NAME = hsb_$(HSB_UNIT)
+export DESIGN_NICKNAME = hsb_unit_$(HSB_UNIT)
+endif
 
 export VERILOG_FILES := $(addprefix $(HSB_ROOT)/,$(filter %.v,$(shell cat $(HSB_ROOT)/rtl/hsb.f)))
 export VERILOG_INCLUDE_DIRS = $(HSB_ROOT)/rtl
 export VERILOG_DEFINES = -D HSB_ASAP7_MACROS
 export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
 
-ifeq ($(HSB_BUILD),small)
+ifeq ($(HSB_BUILD)$(HSB_UNIT),small)
 export VERILOG_TOP_PARAMS = SQ_ENTRIES 32 SB_ENTRIES 16 LOAD_PORTS 1 COMMIT_WIDTH 1 \
 	L1_SETS 64 MSHRS 8 GROUP_LINES 8
 endif
