@@ -4,8 +4,12 @@ load_design 1_synth.odb 1_synth.sdc
 set summary [open $::env(REPORTS_DIR)/hsb_summary.txt w]
 set path_limit 50000
 
-proc unit_of { name } {
+# the unit of an instance is its top-level instance; a pin drops its own name first
+proc unit_of { name is_pin } {
   set parts [split $name /]
+  if { $is_pin } {
+    set parts [lrange $parts 0 end-1]
+  }
   if { [llength $parts] < 2 } {
     return top
   }
@@ -24,7 +28,7 @@ foreach corner $::env(CORNERS) {
       -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
     foreach path $paths {
       set endpoint [get_full_name [get_property $path endpoint]]
-      set unit [unit_of $endpoint]
+      set unit [unit_of $endpoint 1]
       if { [dict exists $seen $unit] } {
         continue
       }
@@ -47,7 +51,7 @@ set dbu [$block getDbUnitsPerMicron]
 set cells [dict create]
 set area [dict create]
 foreach inst [$block getInsts] {
-  set unit [unit_of [$inst getName]]
+  set unit [unit_of [$inst getName] 0]
   set master [$inst getMaster]
   dict incr cells $unit
   if { ![dict exists $area $unit] } {
