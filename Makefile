@@ -132,7 +132,7 @@ model:
 SYN_BUILD ?= large
 SYN_UNIT ?=
 SYN_WORK = $(abspath $(BUILD))/flow
-SYN_NAME = $(if $(SYN_UNIT),hsb_unit_$(SYN_UNIT),hsb_$(SYN_BUILD))
+SYN_NAME = hsb_$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_NAME)/base
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(SYN_WORK) HSB_BUILD=$(SYN_BUILD) HSB_UNIT=$(SYN_UNIT)

@@ -4,13 +4,27 @@ HSB_UNIT ?=
 
 export PLATFORM = asap7
 
-# whole block, or one unit at the defaults of its parameters, which are the large build
+# small build parameters of the top and of each unit
+HSB_SMALL_top = SQ_ENTRIES 32 SB_ENTRIES 16 LOAD_PORTS 1 COMMIT_WIDTH 1 L1_SETS 64 MSHRS 8 \
+	GROUP_LINES 8
+HSB_SMALL_sq = SQ_ENTRIES 32 COMMIT_WIDTH 1 LOAD_PORTS 1
+HSB_SMALL_fwd = SQ_ENTRIES 32 LOAD_PORTS 1 L1_SETS 64
+HSB_SMALL_sb = SB_ENTRIES 16 COMMIT_WIDTH 1 LOAD_PORTS 1 GROUP_LINES 8
+HSB_SMALL_grp = SB_ENTRIES 16 L1_SETS 64 GROUP_LINES 8
+HSB_SMALL_l1 = LOAD_PORTS 1 L1_SETS 64 MSHRS 8 GROUP_LINES 8
+HSB_SMALL_mshr = LOAD_PORTS 1 MSHRS 8 GROUP_LINES 8
+HSB_SMALL_snp = GROUP_LINES 8
+HSB_SMALL_cfg = $(HSB_SMALL_top)
+
+# whole block, or one unit; the unit defaults are the large build
 ifeq ($(HSB_UNIT),)
 export DESIGN_NAME = hsb_top
 export DESIGN_NICKNAME = hsb_$(HSB_BUILD)
+HSB_PART = top
 else
 export DESIGN_NAME = hsb_$(HSB_UNIT)
-export DESIGN_NICKNAME = hsb_unit_$(HSB_UNIT)
+export DESIGN_NICKNAME = hsb_$(HSB_BUILD)_$(HSB_UNIT)
+HSB_PART = $(HSB_UNIT)
 endif
 
 export VERILOG_FILES := $(addprefix $(HSB_ROOT)/,$(filter %.v,$(shell cat $(HSB_ROOT)/rtl/hsb.f)))
@@ -18,9 +32,8 @@ export VERILOG_INCLUDE_DIRS = $(HSB_ROOT)/rtl
 export VERILOG_DEFINES = -D HSB_ASAP7_MACROS
 export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
 
-ifeq ($(HSB_BUILD)$(HSB_UNIT),small)
-export VERILOG_TOP_PARAMS = SQ_ENTRIES 32 SB_ENTRIES 16 LOAD_PORTS 1 COMMIT_WIDTH 1 \
-	L1_SETS 64 MSHRS 8 GROUP_LINES 8
+ifeq ($(HSB_BUILD),small)
+export VERILOG_TOP_PARAMS = $(HSB_SMALL_$(HSB_PART))
 endif
 
 # front end and mapping

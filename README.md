@@ -112,7 +112,43 @@ The store streams are the top-level tests `throughput_*` and `write_count_*`
 limit for a snoop to an unlocked line is asserted by the bound snoop checker
 in every top-level test; the testbench's own latency figure at the ports
 cannot tell parked snoops apart and is not a measure of that limit. Way and
-modulus changes, synthesis and layout have not been measured.
+modulus changes and layout have not been measured.
+
+### Synthesis
+
+`make synth` runs the OpenROAD flow for ASAP7 (Yosys with the slang front
+end) on the large build and times the netlist with OpenSTA at the slow (WC)
+and fast (BC) corners at 400 MHz, before placement and without wire load.
+The constraints in `syn/constraints.sdc` give every port 500 ps of maximum
+input and output delay, 50 ps of minimum input delay and 0 ps of minimum
+output delay. Paths from `rst` are left out until placement buffers the reset
+net. Each data bank maps to one fakeram7_256x256 (two stacked
+fakeram7_64x256 in the small build), and each tag copy to five
+fakeram7_128x64. `make synth SYN_UNIT=sq` synthesizes one unit from the same
+config, with the default parameters of the unit, which are those of the large
+build. `syn/report.py` prints the figures and fails on a missing or
+unreadable report or on negative slack.
+
+The whole large build did not finish synthesis (technology mapping still ran
+after 44 minutes on a shared machine), so the figures below were measured
+unit by unit with `make synth SYN_UNIT=<unit>`. At a unit's ports the 500 ps
+delays stand in for the neighbouring units, and paths that cross units are
+not timed. Slack is in picoseconds, area in square micrometres including the
+macros.
+
+| unit | cells | area | setup WC | setup BC | hold WC | hold BC | run time |
+|---|---|---|---|---|---|---|---|
+| hsb_sq | 117,662 | 13,583 | 963.6 | 1,509.1 | 87.8 | 43.2 | 38 min 53 s |
+| hsb_fwd | 3,572 | 489 | 1,094.1 | 1,311.9 | 32.6 | 36.7 | 40 s |
+| hsb_snp | 8,175 | 1,140 | 1,194.0 | 1,352.9 | 32.6 | 42.1 | 68 s |
+| hsb_mshr | 169,678 | 21,097 | 259.8 | 1,017.0 | 63.1 | 43.2 | 8 min 15 s |
+| hsb_l1 | 79,700 | 37,856 | 288.9 | 1,087.6 | 32.6 | 18.9 | 9 min 46 s |
+| hsb_grp | 31,076 | 3,129 | 761.8 | 1,299.1 | 62.3 | 43.6 | 3 min 0 s |
+| hsb_cfg | 1,763 | 246 | 1,090.2 | 1,312.6 | 78.9 | 43.2 | 39 s |
+
+hsb_sb was not synthesized. The hsb_l1 figures include its 8 fakeram7_256x256
+and 15 fakeram7_128x64 macros. Run times are wall-clock times on a machine
+shared with other builds.
 
 ## Known issues
 
@@ -135,14 +171,21 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   block; the reserved write-back buffer deadlock was not reproduced by a model
   run, and the pipeline model's liveness check is left out because it does not
   finish in time.
-- There is no `make synth` or `make pnr` yet, and no timing figure. Trial
-  runs of the flow on single units found setup paths that miss 400 MHz at the
-  slow corner: the load-miss accept decision in hsb_mshr (line compare against
-  every MSHR in the request cycle) and the notice line in hsb_l1 (way enables
-  through victim choice to the output without a register). The forwarding
-  searches of hsb_sb index the whole entry array with variable offsets, which
-  makes synthesis very slow, and the one-cycle SQ search over 64 entries per
-  load port is a further timing risk.
+- There is no `make pnr` yet. `make synth` has not finished on the whole
+  block, and hsb_sb has not been synthesized: its forwarding searches index the
+  whole entry array with variable offsets, which keeps technology mapping busy
+  for a long time. Every unit that was synthesized alone meets 400 MHz at both
+  corners (see Synthesis), but paths between units are not timed.
+- The notice line of hsb_l1 is not registered, and a path through it misses
+  400 MHz by about 0.9 ns at the slow corner, added up from the unit figures
+  (it has not been timed whole). hsb_l1 brings `l1_notice_line` out 1,711 ps
+  after the clock (from the m1 line register through the victim choice),
+  hsb_fwd compares it with the s1 line and withdraws the miss request 406 ps
+  later, and the miss accept in hsb_mshr takes 1,254 ps more to its MSHR
+  state, which arrives at about 3,370 ps. The loop back through
+  `mshr_fwd_accept` to the s1 response register arrives at about 2,760 ps.
+  Registering the notice in hsb_l1 removes both, and the notice windows of
+  hsb_fwd then move one stage later.
 - The coverage and formal targets do not exist yet. Mutants run in CI for
   hsb_sb and hsb_grp only (10 of the 30 rows of `dv/mutants/mutants.tsv`);
   nine are killed and one (M11) is waived as equivalent by reading, without an
