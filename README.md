@@ -145,9 +145,12 @@ macros.
 | hsb_l1 | 79,700 | 37,856 | 288.9 | 1,087.6 | 32.6 | 18.9 | 9 min 46 s |
 | hsb_grp | 31,076 | 3,129 | 761.8 | 1,299.1 | 62.3 | 43.6 | 3 min 0 s |
 | hsb_cfg | 1,763 | 246 | 1,090.2 | 1,312.6 | 78.9 | 43.2 | 39 s |
+| hsb_l1, small build | 60,849 | 36,143 | 254.5 | 1,021.9 | 32.6 | 27.2 | 5 min 8 s |
 
-hsb_sb was not synthesized. The hsb_l1 figures include its 8 fakeram7_256x256
-and 15 fakeram7_128x64 macros. Run times are wall-clock times on a machine
+hsb_sb was not synthesized. The hsb_l1 figures include its macros, 8
+fakeram7_256x256 and 15 fakeram7_128x64 in the large build and 16
+fakeram7_64x256 and 10 fakeram7_128x64 in the small one (`make synth
+SYN_UNIT=l1 SYN_BUILD=small`). Run times are wall-clock times on a machine
 shared with other builds.
 
 ## Known issues
