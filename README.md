@@ -90,7 +90,9 @@ the same RTL with the overrides in the Makefile (`G_small`).
 
 `make lint elab test` is the test command; `.ci/run` installs what it needs,
 runs it and then runs `make mutants` (the mutant rows of the units whose own
-tests pass). `make model` runs the Murphi models, outside CI.
+tests pass). `make model` runs the Murphi models, outside CI. `make synth`
+synthesizes and times the block with the OpenROAD flow that `FLOW_HOME`
+names, also outside CI.
 
 ## Measured results
 
