@@ -40,6 +40,8 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_ARGS = -noabc
+
+# units stay whole so that cells and area can be given by unit
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
