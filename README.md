@@ -149,7 +149,8 @@ macros.
 | hsb_cfg | 1,763 | 246 | 1,090.2 | 1,312.6 | 78.9 | 43.2 | 39 s |
 | hsb_l1, small build | 60,849 | 36,143 | 254.5 | 1,021.9 | 32.6 | 27.2 | 5 min 8 s |
 
-hsb_sb was not synthesized. The hsb_l1 figures include its macros, 8
+hsb_sb has no figures: its small build was still in technology mapping after
+19 minutes and was stopped. The hsb_l1 figures include its macros, 8
 fakeram7_256x256 and 15 fakeram7_128x64 in the large build and 16
 fakeram7_64x256 and 10 fakeram7_128x64 in the small one (`make synth
 SYN_UNIT=l1 SYN_BUILD=small`). Run times are wall-clock times on a machine
