@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test mutants model synth clean
 
 all: lint elab test
 
@@ -149,6 +149,23 @@ model:
 		-e 's/^  WALK_WAITS_IN_PIPELINE: false;/  WALK_WAITS_IN_PIPELINE: true;/',liveness property)
 	$(call model_fail,maint_slot,hsb_maint.m,$(NO_LIVENESS) \
 		-e 's/^  FILL_TAKES_TWO_SLOTS: true;/  FILL_TAKES_TWO_SLOTS: false;/',op acts on a stale tag)
+
+# synthesis and timing, outside ci
+
+SYN_BUILD ?= large
+SYN_UNIT ?=
+SYN_WORK = $(abspath $(BUILD))/flow
+SYN_NAME = hsb_$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_NAME)/base
+SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK) HSB_BUILD=$(SYN_BUILD) HSB_UNIT=$(SYN_UNIT)
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	rm -f $(SYN_REPORTS)/hsb_summary.txt
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+	$(PYTHON) syn/report.py $(SYN_REPORTS)/hsb_summary.txt
 
 clean:
 	rm -rf $(BUILD)
