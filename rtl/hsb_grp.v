@@ -225,6 +225,7 @@ module hsb_grp #(
   // ordered request
   reg ord_valid_reg;
   reg ord_wait_reg;
+  reg ord_redo_reg;
   reg [SLOT_BITS-1:0] ord_slot_reg;
   reg ord_upgrade_reg;
   reg [WAY_BITS-1:0] ord_way_reg;
@@ -394,7 +395,8 @@ module hsb_grp #(
   wire [GROUP_LINES-1:0] load_lock_mask = load_lock ? ONE_SLOT << pick_slot : NO_SLOTS;
   wire [GROUP_LINES-1:0] accept_lock_mask = (req_accept && req_op_reg == `HSB_GOP_LOCK) ?
       req_slot_mask : NO_SLOTS;
-  wire [GROUP_LINES-1:0] ord_slot_mask = ord_wait_reg ? ONE_SLOT << ord_slot_reg : NO_SLOTS;
+  wire [GROUP_LINES-1:0] ord_slot_mask = (ord_wait_reg || ord_redo_reg) ?
+      ONE_SLOT << ord_slot_reg : NO_SLOTS;
 
   // prefetch sent this cycle, by bank
   wire prefetch_send = grp_mshr_pf_valid && mshr_grp_pf_ready;
@@ -480,6 +482,10 @@ module hsb_grp #(
   wire [GROUP_LINES-1:0] merged_now = merged_reg | (merge ? ONE_SLOT << merge_slot : NO_SLOTS);
   wire [GROUP_LINES-1:0] issued_now = issued_reg & ~(result_lock_done ? result_slot : NO_SLOTS);
   wire req_head = req_valid_reg && !req_next_reg;
+
+  // a dropped ordered request holds the locks until its line is free again
+  wire hold_release = !ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending &&
+      (!ord_redo_reg || mshr_grp_ord_ready);
   assign lines_ready = &(locked_now | ~member) && &(merged_now | ~need_reg | ~member) &&
       !req_head && issued_now == 0 && !hold_reg && !ord_wait_reg;
 
@@ -746,28 +752,39 @@ module hsb_grp #(
       if (write_last) probe_first_reg <= failed_reg;
 
       if (result_fail) hold_reg <= 1'b1;
-      else if (!ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending)
-        hold_reg <= 1'b0;
+      else if (hold_release) hold_reg <= 1'b0;
     end
   end
 
   // ordered request on the reserved mshr
+  // the request is offered only in the cycle after its failed lock. A refusal can
+  // mean that another transaction of this block has the line, and its end can leave
+  // the line owned or in another way, so the request is dropped and the lock is
+  // issued again once hsb_mshr would take the line
   always @(posedge clk) begin
     if (rst) begin
       ord_valid_reg   <= 1'b0;
       ord_wait_reg    <= 1'b0;
+      ord_redo_reg    <= 1'b0;
       ord_slot_reg    <= 0;
       ord_upgrade_reg <= 1'b0;
       ord_way_reg     <= 0;
     end else if (result_fail) begin
       ord_valid_reg   <= 1'b1;
       ord_wait_reg    <= 1'b1;
+      ord_redo_reg    <= 1'b0;
       ord_slot_reg    <= l1_grp_res_slot;
       ord_upgrade_reg <= l1_grp_res_code == `HSB_GRES_FAIL_S;
       ord_way_reg     <= l1_grp_res_way;
+    end else if (ord_valid_reg) begin
+      ord_valid_reg <= 1'b0;
+      if (!mshr_grp_ord_ready) begin
+        ord_wait_reg <= 1'b0;
+        ord_redo_reg <= 1'b1;
+      end
     end else begin
-      if (mshr_grp_ord_ready) ord_valid_reg <= 1'b0;
       if (result_install) ord_wait_reg <= 1'b0;
+      if (hold_release) ord_redo_reg <= 1'b0;
     end
   end
 

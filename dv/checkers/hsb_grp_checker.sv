@@ -97,6 +97,7 @@ module hsb_grp_checker #(
   wire res_held = l1_grp_res_valid &&
       (l1_grp_res_code == `HSB_GRES_LOCKED || l1_grp_res_code == `HSB_GRES_INSTALLED);
   wire res_installed = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_INSTALLED;
+  wire ord_refused = grp_mshr_ord_valid && !mshr_grp_ord_ready;
 
   // pass bit of each lock in flight, to know which pass a failure had
   logic fail_result_pass;
@@ -121,6 +122,8 @@ module hsb_grp_checker #(
   logic                   fail_upgrade;
   logic [   WAY_BITS-1:0] fail_way;
   logic [ COUNT_BITS-1:0] written;
+  logic [            1:0] fail_age;
+  logic                   redo_wait;
 
   always_ff @(posedge clk) begin
     if (rst || grp_l1_unlock) begin
@@ -130,6 +133,10 @@ module hsb_grp_checker #(
       wait_install  <= 1'b0;
       written       <= '0;
     end else begin
+      if (ord_refused) begin
+        active[fail_slot] <= 1'b0;
+        wait_install      <= 1'b0;
+      end
       if (lock_accept) begin
         active[grp_l1_slot]      <= 1'b1;
         active_rank[grp_l1_slot] <= rank_of(grp_l1_line[RANK_BITS-1:0]);
@@ -151,6 +158,19 @@ module hsb_grp_checker #(
         wait_install <= 1'b0;
       end
       written <= written + COUNT_BITS'($countones(grp_l1_bw_valid & l1_grp_bw_grant));
+    end
+  end
+
+  // cycles since the last failed lock, and a refused request waiting for its line
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fail_age  <= '1;
+      redo_wait <= 1'b0;
+    end else begin
+      if (res_failed) fail_age <= 2'd1;
+      else if (fail_age != '1) fail_age <= fail_age + 2'd1;
+      if (ord_refused) redo_wait <= 1'b1;
+      else if (mshr_grp_ord_ready) redo_wait <= 1'b0;
     end
   end
 
@@ -359,12 +379,19 @@ module hsb_grp_checker #(
       {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
   ));
 
-  a_ord_stable :
+  // an ordered request leaves only from the lock result of the cycle before, so
+  // no transaction of the block on its line can have ended in between
+  a_ord_fresh :
+  assert property (@(posedge clk) disable iff (rst) grp_mshr_ord_valid |-> fail_age == 2'd1);
+
+  a_ord_withdrawn :
+  assert property (@(posedge clk) disable iff (rst) ord_refused |=> !grp_mshr_ord_valid);
+
+  // the lock of a refused request is issued again only once its line is free,
+  // and until then only locks of the failed pass, which are squashed, go out
+  a_redo_after_ready :
   assert property (@(posedge clk) disable iff (rst)
-      grp_mshr_ord_valid && !mshr_grp_ord_ready |=> grp_mshr_ord_valid &&
-      $stable(
-      {grp_mshr_ord_line, grp_mshr_ord_upgrade, grp_mshr_ord_way, grp_mshr_ord_slot}
-  ));
+      lock_accept && redo_wait |-> grp_l1_pass == fail_pass);
 
   for (genvar p = 0; p < BULK_PORTS; p++) begin : g_port
     a_bw_stable :

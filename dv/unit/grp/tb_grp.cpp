@@ -173,6 +173,7 @@ struct Settings {
   double drop = 0.0;
   double foreign_fill = 0.05;
   double min_prefetched = 0.0;
+  double regain = 0.0;
 };
 
 struct PoolLine {
@@ -217,6 +218,8 @@ struct SlotState {
   Bytes lock_data{};
   int fail_code = -1;
   int fail_way = 0;
+  uint64_t fail_cycle = 0;
+  bool withdrawn = false;
 };
 
 struct Result {
@@ -297,6 +300,19 @@ class Bench {
   uint64_t fill_block_until_ = 0;
   bool park_empty_ = true;
 
+  // another transaction of the block on a failed line, which keeps the ordered
+  // request out while it snoops the line away and maybe brings it back
+  bool regain_busy_ = false;
+  int regain_pool_ = 0;
+  int regain_kind_ = 0;
+  uint64_t regain_snoop_at_ = 0;
+  uint64_t regain_fill_at_ = 0;
+  uint64_t regain_free_at_ = 0;
+  int stat_withdrawn_ = 0;
+  int stat_redo_ = 0;
+  int stat_redo_locked_ = 0;
+  int stat_regained_ = 0;
+
   // reconfiguration hold
   int epoch_ = 0;
   bool hold_ = false;
@@ -352,6 +368,7 @@ void Bench::reset_models() {
   ordered_busy_ = false;
   fill_pending_ = false;
   fill_block_until_ = 0;
+  regain_busy_ = false;
   items_.clear();
   sb_head_ = 0;
   sb_used_ = 0;
@@ -567,6 +584,21 @@ void Bench::drive() {
       it = prefetches_.erase(it);
     }
     if (fill_pending_ && cycle_ >= fill_cycle_ && !items_.empty()) start_fill();
+    if (regain_busy_) {
+      PoolLine& line = pool_[regain_pool_];
+      if (cycle_ == regain_snoop_at_ && !line.locked && line.state != ST_I) {
+        line.state = ST_I;
+        if (chance() < 0.5)
+          for (auto& byte : line.data) byte = uint8_t(random_());
+      }
+      if (cycle_ == regain_fill_at_ && regain_kind_ != 0 && !line.locked) {
+        if (regain_kind_ == 1 && line.state != ST_E) line.owned_since = cycle_;
+        line.state = regain_kind_ == 1 ? ST_E : ST_S;
+        fills_.push_back(line.line);
+        stat_regained_++;
+      }
+      if (cycle_ >= regain_free_at_) regain_busy_ = false;
+    }
   }
 
   // one fill a cycle into the pipeline, sometimes of a line outside the pool
@@ -679,7 +711,7 @@ void Bench::drive() {
 
   // mshr and parking buffer
   top_->mshr_grp_pf_ready = !in_reset_ && chance() < settings_.prefetch_ready;
-  top_->mshr_grp_ord_ready = !in_reset_ && !ordered_busy_ && chance() < settings_.ordered_ready;
+  top_->mshr_grp_ord_ready = !in_reset_ && !ordered_busy_ && !regain_busy_ && chance() < settings_.ordered_ready;
   park_empty_ = chance() < settings_.park_empty;
   top_->snp_park_empty = park_empty_;
 
@@ -756,6 +788,11 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     if (rank_of(pool_line(item, s).line) < rank_of(line.line) && !slots_[s].held)
       error("lock requested before a lower rank is held");
 
+  if (slots_[slot].withdrawn) {
+    stat_redo_++;
+    if (line.state == ST_E) stat_redo_locked_++;
+    slots_[slot].withdrawn = false;
+  }
   if (line.state == ST_E) {
     if (item.prefetch_generation[slot] >= 0) stat_locked_first_++;
     line.locked = true;
@@ -771,7 +808,16 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     line.ordered = true;
     slots_[slot].fail_code = code;
     slots_[slot].fail_way = code == RES_FAIL_S ? line.way : below(L1_WAYS);
+    slots_[slot].fail_cycle = cycle_ + 2;
     results_[cycle_ + 2] = Result{code, slot, slots_[slot].fail_way, pass};
+    if (!regain_busy_ && chance() < settings_.regain) {
+      regain_busy_ = true;
+      regain_pool_ = item.pool_index[slot];
+      regain_kind_ = below(3);
+      regain_snoop_at_ = cycle_ + 2 + below(4);
+      regain_fill_at_ = regain_snoop_at_ + 1 + below(10);
+      regain_free_at_ = regain_fill_at_ + 2 + below(6);
+    }
     squash_ = true;
     squash_pass_ = pass;
     stat_fails_++;
@@ -835,11 +881,24 @@ void Bench::observe() {
     }
   }
 
-  // ordered request
+  // ordered request, offered only from the lock result of the cycle before
+  const int ordered_slot = top_->grp_mshr_ord_slot;
+  const bool ordered_known = !items_.empty() && ordered_slot < items_.front().count &&
+                             slots_[ordered_slot].fail_code >= 0 && !slots_[ordered_slot].held;
+  if (top_->grp_mshr_ord_valid && ordered_known && cycle_ != slots_[ordered_slot].fail_cycle + 1)
+    error("ordered request from a stale lock result");
+  if (top_->grp_mshr_ord_valid && !top_->mshr_grp_ord_ready && ordered_known) {
+    slots_[ordered_slot].fail_code = -1;
+    slots_[ordered_slot].withdrawn = true;
+    pool_line(items_.front(), ordered_slot).ordered = false;
+    stat_withdrawn_++;
+  }
   if (top_->grp_mshr_ord_valid && top_->mshr_grp_ord_ready) {
-    const int slot = top_->grp_mshr_ord_slot;
-    if (items_.empty() || slot >= items_.front().count || slots_[slot].fail_code < 0 || slots_[slot].held) {
+    const int slot = ordered_slot;
+    if (!ordered_known) {
       error("ordered request without a failed lock");
+    } else if (pool_line(items_.front(), slot).state == ST_E) {
+      error("ordered request for a line that is owned again");
     } else {
       const bool upgrade = slots_[slot].fail_code == RES_FAIL_S;
       if (top_->grp_mshr_ord_upgrade != upgrade) error("ordered request kind");
@@ -966,6 +1025,7 @@ bool Bench::run(const Settings& settings) {
   stat_changes_ = stat_held_items_ = stat_hold_on_lock_ = 0;
   stat_prefetch_head_ = stat_prefetch_next_ = stat_prefetch_held_ = 0;
   stat_nacks_ = stat_drops_ = stat_locked_first_ = stat_arrived_ = 0;
+  stat_withdrawn_ = stat_redo_ = stat_redo_locked_ = stat_regained_ = 0;
   epoch_ = 0;
   hold_ = false;
   first_lock_waiting_ = false;
@@ -1071,6 +1131,7 @@ bool Bench::run(const Settings& settings) {
   if (stat_locked_first_ < settings.min_prefetched * stat_lines_)
     error("only " + std::to_string(stat_locked_first_) + " of " + std::to_string(stat_lines_) +
           " lines locked at the first try after their prefetch");
+  if (settings.regain > 0 && stat_redo_locked_ == 0) error("no lock issued again found its line owned");
   const uint64_t assertion_errors = context_->errorCount() - errors_before;
   const bool pass = errors_ == 0 && assertion_errors == 0;
   std::printf("%s %-22s sb=%d groups_of=%d: %d items, %d lines, %d locks, %d failed locks, %d squashed, %d resets, "
@@ -1081,6 +1142,9 @@ bool Bench::run(const Settings& settings) {
   std::printf("     %-22s prefetches %d head, %d next, %d nacked, %d dropped, %d arrived; %d lines locked after "
               "their prefetch\n",
               "", stat_prefetch_head_, stat_prefetch_next_, stat_nacks_, stat_drops_, stat_arrived_, stat_locked_first_);
+  std::printf("     %-22s %d ordered requests withdrawn, %d locks issued again, %d of them on an owned line, "
+              "%d lines regained\n",
+              "", stat_withdrawn_, stat_redo_, stat_redo_locked_, stat_regained_);
   if (settings.change > 0 || settings.raise > 0)
     std::printf("     %-22s %d holds, %d items held at the head, %d holds raised on a waiting first lock\n", "",
                 stat_changes_, stat_held_items_, stat_hold_on_lock_);
@@ -1234,6 +1298,19 @@ int main(int argc, char** argv) {
   nacked.prefetch_ready = 1.0;
   nacked.items = 300;
   tests.push_back(nacked);
+
+  // the ordered request is refused while another transaction of the block has its
+  // line, which is snooped away and comes back owned, shared or not at all
+  Settings stale = base;
+  stale.name = "ordered_stale_result";
+  stale.seed = 24;
+  stale.pool = 24;
+  stale.owned = 0.1;
+  stale.shared = 0.6;
+  stale.ordered_ready = 0.9;
+  stale.regain = 0.8;
+  stale.items = 300;
+  tests.push_back(stale);
 
   // +seed=N moves every test to another fixed seed
   uint32_t seed_offset = 0;
