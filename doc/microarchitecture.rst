@@ -402,6 +402,22 @@ install. After an item whose lock failed, the next item issues all of its
 remaining probes before its first lock, so that its missing lines are
 prefetched together. Merge data goes to the SB entry.
 
+The ordered request is offered only in the cycle after the failed result. If
+``mshr_grp_ord_ready`` is low in that cycle, the request is dropped, and the
+lock of that line is issued again once ``mshr_grp_ord_ready`` is high for it.
+A refusal can mean that another transaction of the block on the line is still
+open (a prefetch, a load miss, a write-back or a victim), and its end can leave
+the line owned, or in another way than the one the failed lock reported. An
+Upgrade sent from the old result could then get a dataless grant for a line
+that the L1 does not hold. The dropped line is still the lowest unlocked rank
+of the item, so the locks stay in ascending order, and the new lock either
+takes the line or fails with a fresh ordered request. Once ``hsb_mshr`` has
+taken the request, it starts no other transaction of the block on that line
+before the install, so the line cannot come back by another route. A snoop
+that invalidates the line between the result and the acceptance is the
+ordinary case of an Upgrade without its S copy, which the home answers with
+data.
+
 When every line is locked and full, up to four lines a cycle are written.
 ``grp_l1_unlock`` and ``grp_sb_done`` are raised together in the cycle of the
 last bulk-write grant. A fence item completes in the cycle after its take
