@@ -736,8 +736,10 @@ module hsb_grp #(
         req_next_reg <= 1'b0;
       end
 
-      // failed lock flips the pass for every later lock
-      if (result_fail) pass_reg <= ~pass_reg;
+      // failed lock flips the pass for every later lock. A locked fill that finds
+      // no way also reports a failure, but it leaves the squash in the pipeline as
+      // it was, so the pass must stay
+      if (result_fail && !ord_wait_reg) pass_reg <= ~pass_reg;
 
       if (start) phase_reg <= 1'b0;
       else if (req_accept && req_op_reg == `HSB_GOP_LOCK) phase_reg <= 1'b1;

@@ -174,6 +174,7 @@ struct Settings {
   double foreign_fill = 0.05;
   double min_prefetched = 0.0;
   double regain = 0.0;
+  double fill_fail = 0.0;
 };
 
 struct PoolLine {
@@ -312,6 +313,7 @@ class Bench {
   int stat_redo_ = 0;
   int stat_redo_locked_ = 0;
   int stat_regained_ = 0;
+  int stat_fill_fails_ = 0;
 
   // reconfiguration hold
   int epoch_ = 0;
@@ -516,6 +518,20 @@ void Bench::start_fill() {
   for (int s = 0; s < item.count; s++)
     if (rank_of(pool_line(item, s).line) < rank_of(line.line) && !slots_[s].held)
       error("install below a rank that is not held");
+  // a locked fill that finds no way reports a failure and leaves the squash as it was
+  if (settings_.fill_fail > 0 && chance() < settings_.fill_fail) {
+    const int way = below(L1_WAYS);
+    slot.fail_code = RES_FAIL_I;
+    slot.fail_way = way;
+    slot.fail_cycle = cycle_ + 2;
+    results_[cycle_ + 2] = Result{RES_FAIL_I, ordered_slot_, way, 0};
+    line.state = ST_I;
+    ordered_busy_ = false;
+    fill_pending_ = false;
+    fill_block_until_ = cycle_ + 1;
+    stat_fill_fails_++;
+    return;
+  }
   if (line.state != ST_E) line.owned_since = cycle_;
   line.state = ST_E;
   line.locked = true;
@@ -810,7 +826,7 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     slots_[slot].fail_way = code == RES_FAIL_S ? line.way : below(L1_WAYS);
     slots_[slot].fail_cycle = cycle_ + 2;
     results_[cycle_ + 2] = Result{code, slot, slots_[slot].fail_way, pass};
-    if (!regain_busy_ && chance() < settings_.regain) {
+    if (settings_.regain > 0 && !regain_busy_ && chance() < settings_.regain) {
       regain_busy_ = true;
       regain_pool_ = item.pool_index[slot];
       regain_kind_ = below(3);
@@ -1025,7 +1041,7 @@ bool Bench::run(const Settings& settings) {
   stat_changes_ = stat_held_items_ = stat_hold_on_lock_ = 0;
   stat_prefetch_head_ = stat_prefetch_next_ = stat_prefetch_held_ = 0;
   stat_nacks_ = stat_drops_ = stat_locked_first_ = stat_arrived_ = 0;
-  stat_withdrawn_ = stat_redo_ = stat_redo_locked_ = stat_regained_ = 0;
+  stat_withdrawn_ = stat_redo_ = stat_redo_locked_ = stat_regained_ = stat_fill_fails_ = 0;
   epoch_ = 0;
   hold_ = false;
   first_lock_waiting_ = false;
@@ -1132,6 +1148,7 @@ bool Bench::run(const Settings& settings) {
     error("only " + std::to_string(stat_locked_first_) + " of " + std::to_string(stat_lines_) +
           " lines locked at the first try after their prefetch");
   if (settings.regain > 0 && stat_redo_locked_ == 0) error("no lock issued again found its line owned");
+  if (settings.fill_fail > 0 && stat_fill_fails_ == 0) error("no locked fill failed");
   const uint64_t assertion_errors = context_->errorCount() - errors_before;
   const bool pass = errors_ == 0 && assertion_errors == 0;
   std::printf("%s %-22s sb=%d groups_of=%d: %d items, %d lines, %d locks, %d failed locks, %d squashed, %d resets, "
@@ -1143,8 +1160,8 @@ bool Bench::run(const Settings& settings) {
               "their prefetch\n",
               "", stat_prefetch_head_, stat_prefetch_next_, stat_nacks_, stat_drops_, stat_arrived_, stat_locked_first_);
   std::printf("     %-22s %d ordered requests withdrawn, %d locks issued again, %d of them on an owned line, "
-              "%d lines regained\n",
-              "", stat_withdrawn_, stat_redo_, stat_redo_locked_, stat_regained_);
+              "%d lines regained, %d locked fills failed\n",
+              "", stat_withdrawn_, stat_redo_, stat_redo_locked_, stat_regained_, stat_fill_fails_);
   if (settings.change > 0 || settings.raise > 0)
     std::printf("     %-22s %d holds, %d items held at the head, %d holds raised on a waiting first lock\n", "",
                 stat_changes_, stat_held_items_, stat_hold_on_lock_);
@@ -1309,6 +1326,7 @@ int main(int argc, char** argv) {
   stale.shared = 0.6;
   stale.ordered_ready = 0.9;
   stale.regain = 0.8;
+  stale.fill_fail = 0.2;
   stale.items = 300;
   tests.push_back(stale);
 
