@@ -418,6 +418,11 @@ that invalidates the line between the result and the acceptance is the
 ordinary case of an Upgrade without its S copy, which the home answers with
 data.
 
+A locked fill that finds no way is handled as a failed lock, with a new
+ordered request (ReadUnique) under the same rules. The pass bit is not flipped
+for it, because the pipeline leaves its squash state as the failed lock set
+it, and a flipped pass would have every later lock of the item squashed.
+
 When every line is locked and full, up to four lines a cycle are written.
 ``grp_l1_unlock`` and ``grp_sb_done`` are raised together in the cycle of the
 last bulk-write grant. A fence item completes in the cycle after its take
