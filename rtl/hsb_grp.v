@@ -226,6 +226,7 @@ module hsb_grp #(
   reg ord_valid_reg;
   reg ord_wait_reg;
   reg ord_redo_reg;
+  reg ord_filled_reg;
   reg [SLOT_BITS-1:0] ord_slot_reg;
   reg ord_upgrade_reg;
   reg [WAY_BITS-1:0] ord_way_reg;
@@ -471,7 +472,11 @@ module hsb_grp #(
   assign grp_mshr_pf_line = prefetch_pick[SLOT_BITS] ? next_line_reg[prefetch_pick[SLOT_BITS-1:0]] :
       line_reg[prefetch_pick[SLOT_BITS-1:0]];
 
-  assign grp_mshr_ord_valid = ord_valid_reg && !rst;
+  // a fill of the line since the failed lock makes the result stale
+  wire ord_fill_now = |(fill_match & (ONE_SLOT << ord_slot_reg));
+  wire ord_stale = ord_filled_reg || ord_fill_now;
+
+  assign grp_mshr_ord_valid = ord_valid_reg && !ord_stale && !rst;
   assign grp_mshr_ord_line = line_reg[ord_slot_reg];
   assign grp_mshr_ord_upgrade = ord_upgrade_reg;
   assign grp_mshr_ord_way = ord_way_reg;
@@ -759,15 +764,15 @@ module hsb_grp #(
   end
 
   // ordered request on the reserved mshr
-  // the request is offered only in the cycle after its failed lock. A refusal can
-  // mean that another transaction of this block has the line, and its end can leave
-  // the line owned or in another way, so the request is dropped and the lock is
-  // issued again once hsb_mshr would take the line
+  // a fill of the line after the failed lock can leave it owned or in another way,
+  // so the request is dropped and the lock is issued again once hsb_mshr would
+  // take the line. The fill's mshr keeps the request out until the fill is seen here
   always @(posedge clk) begin
     if (rst) begin
       ord_valid_reg   <= 1'b0;
       ord_wait_reg    <= 1'b0;
       ord_redo_reg    <= 1'b0;
+      ord_filled_reg  <= 1'b0;
       ord_slot_reg    <= 0;
       ord_upgrade_reg <= 1'b0;
       ord_way_reg     <= 0;
@@ -775,16 +780,17 @@ module hsb_grp #(
       ord_valid_reg   <= 1'b1;
       ord_wait_reg    <= 1'b1;
       ord_redo_reg    <= 1'b0;
+      ord_filled_reg  <= |(fill_match & result_slot);
       ord_slot_reg    <= l1_grp_res_slot;
       ord_upgrade_reg <= l1_grp_res_code == `HSB_GRES_FAIL_S;
       ord_way_reg     <= l1_grp_res_way;
-    end else if (ord_valid_reg) begin
-      ord_valid_reg <= 1'b0;
-      if (!mshr_grp_ord_ready) begin
-        ord_wait_reg <= 1'b0;
-        ord_redo_reg <= 1'b1;
-      end
+    end else if (ord_valid_reg && ord_stale) begin
+      ord_valid_reg  <= 1'b0;
+      ord_wait_reg   <= 1'b0;
+      ord_redo_reg   <= 1'b1;
+      ord_filled_reg <= 1'b0;
     end else begin
+      if (mshr_grp_ord_ready) ord_valid_reg <= 1'b0;
       if (result_install) ord_wait_reg <= 1'b0;
       if (hold_release) ord_redo_reg <= 1'b0;
     end

@@ -54,6 +54,9 @@ module hsb_grp_checker #(
     input logic [           $clog2(L1_WAYS)-1:0] grp_mshr_ord_way,
     input logic [       $clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
     input logic                                  mshr_grp_ord_ready,
+    input logic                                  mshr_l1_fill_valid,
+    input logic [                          41:0] mshr_l1_fill_line,
+    input logic                                  l1_mshr_fill_ready,
     input logic                                  snp_park_empty,
     input logic                                  s_fence_done,
     input logic                                  s_amo_resp_valid,
@@ -97,7 +100,16 @@ module hsb_grp_checker #(
   wire res_held = l1_grp_res_valid &&
       (l1_grp_res_code == `HSB_GRES_LOCKED || l1_grp_res_code == `HSB_GRES_INSTALLED);
   wire res_installed = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_INSTALLED;
-  wire ord_refused = grp_mshr_ord_valid && !mshr_grp_ord_ready;
+  wire ord_accept = grp_mshr_ord_valid && mshr_grp_ord_ready;
+
+  // fills taken a cycle ago, whose decision stage comes after a lock result of now
+  logic        fill_taken;
+  logic [41:0] fill_taken_line;
+
+  always_ff @(posedge clk) begin
+    fill_taken      <= !rst && mshr_l1_fill_valid && l1_mshr_fill_ready;
+    fill_taken_line <= mshr_l1_fill_line;
+  end
 
   // pass bit of each lock in flight, to know which pass a failure had
   logic fail_result_pass;
@@ -122,8 +134,12 @@ module hsb_grp_checker #(
   logic                   fail_upgrade;
   logic [   WAY_BITS-1:0] fail_way;
   logic [ COUNT_BITS-1:0] written;
-  logic [            1:0] fail_age;
+  logic                   ord_pending;
+  logic                   ord_filled;
   logic                   redo_wait;
+
+  wire fill_of_failed = fill_taken && fill_taken_line == active_line[fail_slot];
+  wire ord_withdrawn = ord_pending && !ord_accept && (ord_filled || fill_of_failed);
 
   always_ff @(posedge clk) begin
     if (rst || grp_l1_unlock) begin
@@ -133,7 +149,7 @@ module hsb_grp_checker #(
       wait_install  <= 1'b0;
       written       <= '0;
     end else begin
-      if (ord_refused) begin
+      if (ord_withdrawn) begin
         active[fail_slot] <= 1'b0;
         wait_install      <= 1'b0;
       end
@@ -161,15 +177,21 @@ module hsb_grp_checker #(
     end
   end
 
-  // cycles since the last failed lock, and a refused request waiting for its line
+  // fills of the failed line since its result, and a dropped request waiting for its line
   always_ff @(posedge clk) begin
     if (rst) begin
-      fail_age  <= '1;
-      redo_wait <= 1'b0;
+      ord_pending <= 1'b0;
+      ord_filled  <= 1'b0;
+      redo_wait   <= 1'b0;
     end else begin
-      if (res_failed) fail_age <= 2'd1;
-      else if (fail_age != '1) fail_age <= fail_age + 2'd1;
-      if (ord_refused) redo_wait <= 1'b1;
+      if (res_failed) begin
+        ord_pending <= 1'b1;
+        ord_filled  <= fill_taken && fill_taken_line == active_line[l1_grp_res_slot];
+      end else if (ord_accept || ord_withdrawn) begin
+        ord_pending <= 1'b0;
+        ord_filled  <= 1'b0;
+      end
+      if (ord_withdrawn) redo_wait <= 1'b1;
       else if (mshr_grp_ord_ready) redo_wait <= 1'b0;
     end
   end
@@ -379,13 +401,18 @@ module hsb_grp_checker #(
       {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
   ));
 
-  // an ordered request leaves only from the lock result of the cycle before, so
-  // no transaction of the block on its line can have ended in between
+  // no ordered request after a fill of its line has passed its failed lock, and a
+  // refused request stays until it is taken or such a fill is seen
   a_ord_fresh :
-  assert property (@(posedge clk) disable iff (rst) grp_mshr_ord_valid |-> fail_age == 2'd1);
+  assert property (@(posedge clk) disable iff (rst)
+      grp_mshr_ord_valid |-> ord_pending && !ord_filled && !fill_of_failed);
 
-  a_ord_withdrawn :
-  assert property (@(posedge clk) disable iff (rst) ord_refused |=> !grp_mshr_ord_valid);
+  a_ord_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_mshr_ord_valid && !mshr_grp_ord_ready |=> fill_of_failed || grp_mshr_ord_valid &&
+      $stable(
+      {grp_mshr_ord_line, grp_mshr_ord_upgrade, grp_mshr_ord_way, grp_mshr_ord_slot}
+  ));
 
   // the lock of a refused request is issued again only once its line is free,
   // and until then only locks of the failed pass, which are squashed, go out
@@ -459,6 +486,9 @@ bind hsb_grp hsb_grp_checker #(
     .grp_mshr_ord_way    (grp_mshr_ord_way),
     .grp_mshr_ord_slot   (grp_mshr_ord_slot),
     .mshr_grp_ord_ready  (mshr_grp_ord_ready),
+    .mshr_l1_fill_valid  (mshr_l1_fill_valid),
+    .mshr_l1_fill_line   (mshr_l1_fill_line),
+    .l1_mshr_fill_ready  (l1_mshr_fill_ready),
     .snp_park_empty      (snp_park_empty),
     .s_fence_done        (s_fence_done),
     .s_amo_resp_valid    (s_amo_resp_valid),

@@ -220,7 +220,7 @@ struct SlotState {
   int fail_code = -1;
   int fail_way = 0;
   uint64_t fail_cycle = 0;
-  bool withdrawn = false;
+  bool filled = false;
 };
 
 struct Result {
@@ -524,6 +524,7 @@ void Bench::start_fill() {
     slot.fail_code = RES_FAIL_I;
     slot.fail_way = way;
     slot.fail_cycle = cycle_ + 2;
+    slot.filled = false;
     results_[cycle_ + 2] = Result{RES_FAIL_I, ordered_slot_, way, 0};
     line.state = ST_I;
     ordered_busy_ = false;
@@ -627,6 +628,17 @@ void Bench::drive() {
     top_->mshr_l1_fill_line = fills_.front();
     for (auto& line : pool_)
       if (line.line == fills_.front()) line.owned_since = cycle_;
+    // a fill behind a failed lock makes its ordered request stale
+    if (!items_.empty() && items_.front().kind != ITEM_FENCE)
+      for (int s = 0; s < items_.front().count; s++) {
+        PoolLine& line = pool_line(items_.front(), s);
+        if (line.line == fills_.front() && slots_[s].fail_code >= 0 && !slots_[s].held &&
+            !(ordered_busy_ && ordered_slot_ == s) && cycle_ + 1 >= slots_[s].fail_cycle && !slots_[s].filled) {
+          slots_[s].filled = true;
+          line.ordered = false;
+          stat_withdrawn_++;
+        }
+      }
     fills_.pop_front();
   } else if (!in_reset_ && chance() < settings_.foreign_fill) {
     top_->mshr_l1_fill_valid = 1;
@@ -804,10 +816,12 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     if (rank_of(pool_line(item, s).line) < rank_of(line.line) && !slots_[s].held)
       error("lock requested before a lower rank is held");
 
-  if (slots_[slot].withdrawn) {
+  if (slots_[slot].fail_code >= 0) {
+    if (!slots_[slot].filled) error("lock issued again without a fill of its line");
     stat_redo_++;
     if (line.state == ST_E) stat_redo_locked_++;
-    slots_[slot].withdrawn = false;
+    slots_[slot].fail_code = -1;
+    slots_[slot].filled = false;
   }
   if (line.state == ST_E) {
     if (item.prefetch_generation[slot] >= 0) stat_locked_first_++;
@@ -825,6 +839,7 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     slots_[slot].fail_code = code;
     slots_[slot].fail_way = code == RES_FAIL_S ? line.way : below(L1_WAYS);
     slots_[slot].fail_cycle = cycle_ + 2;
+    slots_[slot].filled = false;
     results_[cycle_ + 2] = Result{code, slot, slots_[slot].fail_way, pass};
     if (settings_.regain > 0 && !regain_busy_ && chance() < settings_.regain) {
       regain_busy_ = true;
@@ -897,22 +912,15 @@ void Bench::observe() {
     }
   }
 
-  // ordered request, offered only from the lock result of the cycle before
-  const int ordered_slot = top_->grp_mshr_ord_slot;
-  const bool ordered_known = !items_.empty() && ordered_slot < items_.front().count &&
-                             slots_[ordered_slot].fail_code >= 0 && !slots_[ordered_slot].held;
-  if (top_->grp_mshr_ord_valid && ordered_known && cycle_ != slots_[ordered_slot].fail_cycle + 1)
-    error("ordered request from a stale lock result");
-  if (top_->grp_mshr_ord_valid && !top_->mshr_grp_ord_ready && ordered_known) {
-    slots_[ordered_slot].fail_code = -1;
-    slots_[ordered_slot].withdrawn = true;
-    pool_line(items_.front(), ordered_slot).ordered = false;
-    stat_withdrawn_++;
-  }
+  // ordered request, never after a fill of its line has passed the failed lock
   if (top_->grp_mshr_ord_valid && top_->mshr_grp_ord_ready) {
-    const int slot = ordered_slot;
-    if (!ordered_known) {
+    const int slot = top_->grp_mshr_ord_slot;
+    const bool known = !items_.empty() && slot < items_.front().count && slots_[slot].fail_code >= 0 &&
+                       !slots_[slot].held;
+    if (!known) {
       error("ordered request without a failed lock");
+    } else if (slots_[slot].filled) {
+      error("ordered request from a stale lock result");
     } else if (pool_line(items_.front(), slot).state == ST_E) {
       error("ordered request for a line that is owned again");
     } else {
