@@ -225,7 +225,6 @@ module hsb_grp #(
   // ordered request
   reg ord_valid_reg;
   reg ord_wait_reg;
-  reg ord_redo_reg;
   reg ord_filled_reg;
   reg [SLOT_BITS-1:0] ord_slot_reg;
   reg ord_upgrade_reg;
@@ -396,8 +395,7 @@ module hsb_grp #(
   wire [GROUP_LINES-1:0] load_lock_mask = load_lock ? ONE_SLOT << pick_slot : NO_SLOTS;
   wire [GROUP_LINES-1:0] accept_lock_mask = (req_accept && req_op_reg == `HSB_GOP_LOCK) ?
       req_slot_mask : NO_SLOTS;
-  wire [GROUP_LINES-1:0] ord_slot_mask = (ord_wait_reg || ord_redo_reg) ?
-      ONE_SLOT << ord_slot_reg : NO_SLOTS;
+  wire [GROUP_LINES-1:0] ord_slot_mask = ord_wait_reg ? ONE_SLOT << ord_slot_reg : NO_SLOTS;
 
   // prefetch sent this cycle, by bank
   wire prefetch_send = grp_mshr_pf_valid && mshr_grp_pf_ready;
@@ -476,9 +474,9 @@ module hsb_grp #(
   wire ord_fill_now = |(fill_match & (ONE_SLOT << ord_slot_reg));
   wire ord_stale = ord_filled_reg || ord_fill_now;
 
-  assign grp_mshr_ord_valid = ord_valid_reg && !ord_stale && !rst;
+  assign grp_mshr_ord_valid = ord_valid_reg && !rst;
   assign grp_mshr_ord_line = line_reg[ord_slot_reg];
-  assign grp_mshr_ord_upgrade = ord_upgrade_reg;
+  assign grp_mshr_ord_upgrade = ord_upgrade_reg && !ord_stale;
   assign grp_mshr_ord_way = ord_way_reg;
   assign grp_mshr_ord_slot = ord_slot_reg;
 
@@ -487,10 +485,6 @@ module hsb_grp #(
   wire [GROUP_LINES-1:0] merged_now = merged_reg | (merge ? ONE_SLOT << merge_slot : NO_SLOTS);
   wire [GROUP_LINES-1:0] issued_now = issued_reg & ~(result_lock_done ? result_slot : NO_SLOTS);
   wire req_head = req_valid_reg && !req_next_reg;
-
-  // a dropped ordered request holds the locks until its line is free again
-  wire hold_release = !ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending &&
-      (!ord_redo_reg || mshr_grp_ord_ready);
   assign lines_ready = &(locked_now | ~member) && &(merged_now | ~need_reg | ~member) &&
       !req_head && issued_now == 0 && !hold_reg && !ord_wait_reg;
 
@@ -759,19 +753,20 @@ module hsb_grp #(
       if (write_last) probe_first_reg <= failed_reg;
 
       if (result_fail) hold_reg <= 1'b1;
-      else if (hold_release) hold_reg <= 1'b0;
+      else if (!ord_wait_reg && !ord_valid_reg && issued_reg == 0 && !req_lock_pending)
+        hold_reg <= 1'b0;
     end
   end
 
   // ordered request on the reserved mshr
-  // a fill of the line after the failed lock can leave it owned or in another way,
-  // so the request is dropped and the lock is issued again once hsb_mshr would
-  // take the line. The fill's mshr keeps the request out until the fill is seen here
+  // a fill of the line behind the failed lock can leave the line owned, in another
+  // way or gone again, and an upgrade could then get a dataless grant for a line
+  // the l1 does not hold. The request goes out as ReadUnique instead, which is
+  // always granted with data. The fill's mshr keeps the request out until then
   always @(posedge clk) begin
     if (rst) begin
       ord_valid_reg   <= 1'b0;
       ord_wait_reg    <= 1'b0;
-      ord_redo_reg    <= 1'b0;
       ord_filled_reg  <= 1'b0;
       ord_slot_reg    <= 0;
       ord_upgrade_reg <= 1'b0;
@@ -779,20 +774,14 @@ module hsb_grp #(
     end else if (result_fail) begin
       ord_valid_reg   <= 1'b1;
       ord_wait_reg    <= 1'b1;
-      ord_redo_reg    <= 1'b0;
       ord_filled_reg  <= |(fill_match & result_slot);
       ord_slot_reg    <= l1_grp_res_slot;
       ord_upgrade_reg <= l1_grp_res_code == `HSB_GRES_FAIL_S;
       ord_way_reg     <= l1_grp_res_way;
-    end else if (ord_valid_reg && ord_stale) begin
-      ord_valid_reg  <= 1'b0;
-      ord_wait_reg   <= 1'b0;
-      ord_redo_reg   <= 1'b1;
-      ord_filled_reg <= 1'b0;
     end else begin
+      if (ord_valid_reg && ord_stale) ord_upgrade_reg <= 1'b0;
       if (mshr_grp_ord_ready) ord_valid_reg <= 1'b0;
       if (result_install) ord_wait_reg <= 1'b0;
-      if (hold_release) ord_redo_reg <= 1'b0;
     end
   end
 

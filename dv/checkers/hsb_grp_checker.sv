@@ -136,10 +136,8 @@ module hsb_grp_checker #(
   logic [ COUNT_BITS-1:0] written;
   logic                   ord_pending;
   logic                   ord_filled;
-  logic                   redo_wait;
 
   wire fill_of_failed = fill_taken && fill_taken_line == active_line[fail_slot];
-  wire ord_withdrawn = ord_pending && !ord_accept && (ord_filled || fill_of_failed);
 
   always_ff @(posedge clk) begin
     if (rst || grp_l1_unlock) begin
@@ -149,10 +147,6 @@ module hsb_grp_checker #(
       wait_install  <= 1'b0;
       written       <= '0;
     end else begin
-      if (ord_withdrawn) begin
-        active[fail_slot] <= 1'b0;
-        wait_install      <= 1'b0;
-      end
       if (lock_accept) begin
         active[grp_l1_slot]      <= 1'b1;
         active_rank[grp_l1_slot] <= rank_of(grp_l1_line[RANK_BITS-1:0]);
@@ -177,22 +171,19 @@ module hsb_grp_checker #(
     end
   end
 
-  // fills of the failed line since its result, and a dropped request waiting for its line
+  // fills of the failed line behind its result, up to the request
   always_ff @(posedge clk) begin
     if (rst) begin
       ord_pending <= 1'b0;
       ord_filled  <= 1'b0;
-      redo_wait   <= 1'b0;
-    end else begin
-      if (res_failed) begin
-        ord_pending <= 1'b1;
-        ord_filled  <= fill_taken && fill_taken_line == active_line[l1_grp_res_slot];
-      end else if (ord_accept || ord_withdrawn) begin
-        ord_pending <= 1'b0;
-        ord_filled  <= 1'b0;
-      end
-      if (ord_withdrawn) redo_wait <= 1'b1;
-      else if (mshr_grp_ord_ready) redo_wait <= 1'b0;
+    end else if (res_failed) begin
+      ord_pending <= 1'b1;
+      ord_filled  <= fill_taken && fill_taken_line == active_line[l1_grp_res_slot];
+    end else if (ord_accept) begin
+      ord_pending <= 1'b0;
+      ord_filled  <= 1'b0;
+    end else if (fill_of_failed) begin
+      ord_filled <= 1'b1;
     end
   end
 
@@ -293,8 +284,8 @@ module hsb_grp_checker #(
   a_ord_failed :
   assert property (@(posedge clk) disable iff (rst)
       grp_mshr_ord_valid |-> wait_install && grp_mshr_ord_slot == fail_slot &&
-      grp_mshr_ord_line == active_line[fail_slot] && grp_mshr_ord_upgrade == fail_upgrade &&
-      (!fail_upgrade || grp_mshr_ord_way == fail_way));
+      grp_mshr_ord_line == active_line[fail_slot] && (!grp_mshr_ord_upgrade || fail_upgrade) &&
+      (!grp_mshr_ord_upgrade || grp_mshr_ord_way == fail_way));
 
   // bulk writes only with every line held
   a_write_locked :
@@ -401,24 +392,22 @@ module hsb_grp_checker #(
       {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
   ));
 
-  // no ordered request after a fill of its line has passed its failed lock, and a
-  // refused request stays until it is taken or such a fill is seen
+  // an upgrade only from a failure in S with no fill of its line behind it, and a
+  // ReadUnique otherwise
   a_ord_fresh :
   assert property (@(posedge clk) disable iff (rst)
-      grp_mshr_ord_valid |-> ord_pending && !ord_filled && !fill_of_failed);
+      grp_mshr_ord_valid |-> ord_pending &&
+      grp_mshr_ord_upgrade == (fail_upgrade && !ord_filled && !fill_of_failed));
 
+  // a waiting request keeps its payload, but an upgrade may turn into ReadUnique
   a_ord_stable :
   assert property (@(posedge clk) disable iff (rst)
-      grp_mshr_ord_valid && !mshr_grp_ord_ready |=> fill_of_failed || grp_mshr_ord_valid &&
+      grp_mshr_ord_valid && !mshr_grp_ord_ready |=> grp_mshr_ord_valid &&
       $stable(
-      {grp_mshr_ord_line, grp_mshr_ord_upgrade, grp_mshr_ord_way, grp_mshr_ord_slot}
-  ));
-
-  // the lock of a refused request is issued again only once its line is free,
-  // and until then only locks of the failed pass, which are squashed, go out
-  a_redo_after_ready :
-  assert property (@(posedge clk) disable iff (rst)
-      lock_accept && redo_wait |-> grp_l1_pass == fail_pass);
+      {grp_mshr_ord_line, grp_mshr_ord_way, grp_mshr_ord_slot}
+  ) && (!grp_mshr_ord_upgrade || $past(
+      grp_mshr_ord_upgrade
+  )));
 
   for (genvar p = 0; p < BULK_PORTS; p++) begin : g_port
     a_bw_stable :

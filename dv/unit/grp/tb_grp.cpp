@@ -631,11 +631,10 @@ void Bench::drive() {
     // a fill behind a failed lock makes its ordered request stale
     if (!items_.empty() && items_.front().kind != ITEM_FENCE)
       for (int s = 0; s < items_.front().count; s++) {
-        PoolLine& line = pool_line(items_.front(), s);
+        const PoolLine& line = pool_line(items_.front(), s);
         if (line.line == fills_.front() && slots_[s].fail_code >= 0 && !slots_[s].held &&
             !(ordered_busy_ && ordered_slot_ == s) && cycle_ + 1 >= slots_[s].fail_cycle && !slots_[s].filled) {
           slots_[s].filled = true;
-          line.ordered = false;
           stat_withdrawn_++;
         }
       }
@@ -816,13 +815,7 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
     if (rank_of(pool_line(item, s).line) < rank_of(line.line) && !slots_[s].held)
       error("lock requested before a lower rank is held");
 
-  if (slots_[slot].fail_code >= 0) {
-    if (!slots_[slot].filled) error("lock issued again without a fill of its line");
-    stat_redo_++;
-    if (line.state == ST_E) stat_redo_locked_++;
-    slots_[slot].fail_code = -1;
-    slots_[slot].filled = false;
-  }
+  if (slots_[slot].fail_code >= 0) error("lock issued again after a failed lock");
   if (line.state == ST_E) {
     if (item.prefetch_generation[slot] >= 0) stat_locked_first_++;
     line.locked = true;
@@ -919,12 +912,13 @@ void Bench::observe() {
                        !slots_[slot].held;
     if (!known) {
       error("ordered request without a failed lock");
-    } else if (slots_[slot].filled) {
-      error("ordered request from a stale lock result");
-    } else if (pool_line(items_.front(), slot).state == ST_E) {
-      error("ordered request for a line that is owned again");
+    } else if (top_->grp_mshr_ord_upgrade && pool_line(items_.front(), slot).state == ST_E) {
+      error("upgrade for a line that is owned again");
     } else {
-      const bool upgrade = slots_[slot].fail_code == RES_FAIL_S;
+      // an upgrade turns into ReadUnique once a fill of its line has passed the failed lock
+      const bool upgrade = slots_[slot].fail_code == RES_FAIL_S && !slots_[slot].filled;
+      if (slots_[slot].fail_code == RES_FAIL_S && slots_[slot].filled) stat_redo_++;
+      if (slots_[slot].filled && pool_line(items_.front(), slot).state == ST_E) stat_redo_locked_++;
       if (top_->grp_mshr_ord_upgrade != upgrade) error("ordered request kind");
       if (upgrade && top_->grp_mshr_ord_way != slots_[slot].fail_way) error("upgrade way");
       if (top_->grp_mshr_ord_line != pool_line(items_.front(), slot).line) error("ordered request line");
@@ -1155,7 +1149,7 @@ bool Bench::run(const Settings& settings) {
   if (stat_locked_first_ < settings.min_prefetched * stat_lines_)
     error("only " + std::to_string(stat_locked_first_) + " of " + std::to_string(stat_lines_) +
           " lines locked at the first try after their prefetch");
-  if (settings.regain > 0 && stat_redo_locked_ == 0) error("no lock issued again found its line owned");
+  if (settings.regain > 0 && stat_redo_locked_ == 0) error("no ordered request went out for a line owned again");
   if (settings.fill_fail > 0 && stat_fill_fails_ == 0) error("no locked fill failed");
   const uint64_t assertion_errors = context_->errorCount() - errors_before;
   const bool pass = errors_ == 0 && assertion_errors == 0;
@@ -1167,8 +1161,8 @@ bool Bench::run(const Settings& settings) {
   std::printf("     %-22s prefetches %d head, %d next, %d nacked, %d dropped, %d arrived; %d lines locked after "
               "their prefetch\n",
               "", stat_prefetch_head_, stat_prefetch_next_, stat_nacks_, stat_drops_, stat_arrived_, stat_locked_first_);
-  std::printf("     %-22s %d ordered requests withdrawn, %d locks issued again, %d of them on an owned line, "
-              "%d lines regained, %d locked fills failed\n",
+  std::printf("     %-22s %d ordered requests behind a fill of their line, %d upgrades sent as ReadUnique, "
+              "%d requests for a line owned again, %d lines regained, %d locked fills failed\n",
               "", stat_withdrawn_, stat_redo_, stat_redo_locked_, stat_regained_, stat_fill_fails_);
   if (settings.change > 0 || settings.raise > 0)
     std::printf("     %-22s %d holds, %d items held at the head, %d holds raised on a waiting first lock\n", "",
