@@ -402,25 +402,23 @@ install. After an item whose lock failed, the next item issues all of its
 remaining probes before its first lock, so that its missing lines are
 prefetched together. Merge data goes to the SB entry.
 
-The ordered request is held until ``hsb_mshr`` takes it, unless a fill of its
-line enters the maintenance pipeline behind the failed lock. Such a fill comes
-from another transaction of the block on the line (a prefetch or a load miss),
-and it can leave the line owned, or in another way than the one the failed
-lock reported. An Upgrade sent from the old result could then get a dataless
-grant for a line that the L1 does not hold. The sequencer therefore drops the
-request when it sees the fill, waits until ``mshr_grp_ord_ready`` is high for
-the line, and issues the lock of that line again. The line is still the
-lowest unlocked rank of the item, so the locks stay in ascending order, and the
-new lock either takes the line or fails with a fresh ordered request. The
-fill's MSHR keeps ``mshr_grp_ord_ready`` low until the fill has been seen, and
-once ``hsb_mshr`` has taken the request it starts no other transaction of the
-block on that line before the install, so no later fill can make it stale. A
-snoop that invalidates the line while the request waits is the ordinary case
-of an Upgrade without its S copy. The Upgrade is kept, because the home
-answers it with data and its fill clears the pin of the way.
+The ordered request is held until ``hsb_mshr`` takes it. A fill of its line
+that enters the maintenance pipeline behind the failed lock makes the lock
+result stale. Such a fill comes from another transaction of the block on the
+line (a prefetch or a load miss), and it can leave the line owned, in another
+way than the one the failed lock reported, or later evicted. An Upgrade could
+then get a dataless grant for a line that the L1 does not hold, so from that
+fill on the request is sent as ReadUnique with the same slot, which the home
+always answers with data. The locked fill then installs the line in the way
+where it is found, or in a free way. The fill's MSHR keeps
+``mshr_grp_ord_ready`` low until the fill has been seen, and once
+``hsb_mshr`` has taken the request it starts no other transaction of the block
+on that line before the install, so no later fill can make the request stale.
+A snoop that invalidates the line while the request waits is the ordinary
+case of an Upgrade without its S copy, which the home answers with data.
 
 A locked fill that finds no way is handled as a failed lock, with a new
-ordered request (ReadUnique) under the same rules. The pass bit is not flipped
+ordered request (ReadUnique). The pass bit is not flipped
 for it, because the pipeline leaves its squash state as the failed lock set
 it, and a flipped pass would have every later lock of the item squashed.
 
