@@ -225,6 +225,7 @@ module hsb_grp #(
   // ordered request
   reg ord_valid_reg;
   reg ord_wait_reg;
+  reg ord_filled_reg;
   reg [SLOT_BITS-1:0] ord_slot_reg;
   reg ord_upgrade_reg;
   reg [WAY_BITS-1:0] ord_way_reg;
@@ -469,9 +470,13 @@ module hsb_grp #(
   assign grp_mshr_pf_line = prefetch_pick[SLOT_BITS] ? next_line_reg[prefetch_pick[SLOT_BITS-1:0]] :
       line_reg[prefetch_pick[SLOT_BITS-1:0]];
 
+  // a fill of the line since the failed lock makes the result stale
+  wire ord_fill_now = |(fill_match & (ONE_SLOT << ord_slot_reg));
+  wire ord_stale = ord_filled_reg || ord_fill_now;
+
   assign grp_mshr_ord_valid = ord_valid_reg && !rst;
   assign grp_mshr_ord_line = line_reg[ord_slot_reg];
-  assign grp_mshr_ord_upgrade = ord_upgrade_reg;
+  assign grp_mshr_ord_upgrade = ord_upgrade_reg && !ord_stale;
   assign grp_mshr_ord_way = ord_way_reg;
   assign grp_mshr_ord_slot = ord_slot_reg;
 
@@ -730,8 +735,10 @@ module hsb_grp #(
         req_next_reg <= 1'b0;
       end
 
-      // failed lock flips the pass for every later lock
-      if (result_fail) pass_reg <= ~pass_reg;
+      // failed lock flips the pass for every later lock. A locked fill that finds
+      // no way also reports a failure, but it leaves the squash in the pipeline as
+      // it was, so the pass must stay
+      if (result_fail && !ord_wait_reg) pass_reg <= ~pass_reg;
 
       if (start) phase_reg <= 1'b0;
       else if (req_accept && req_op_reg == `HSB_GOP_LOCK) phase_reg <= 1'b1;
@@ -752,20 +759,27 @@ module hsb_grp #(
   end
 
   // ordered request on the reserved mshr
+  // a fill of the line behind the failed lock can leave the line owned, in another
+  // way or gone again, and an upgrade could then get a dataless grant for a line
+  // the l1 does not hold. The request goes out as ReadUnique instead, which is
+  // always granted with data. The fill's mshr keeps the request out until then
   always @(posedge clk) begin
     if (rst) begin
       ord_valid_reg   <= 1'b0;
       ord_wait_reg    <= 1'b0;
+      ord_filled_reg  <= 1'b0;
       ord_slot_reg    <= 0;
       ord_upgrade_reg <= 1'b0;
       ord_way_reg     <= 0;
     end else if (result_fail) begin
       ord_valid_reg   <= 1'b1;
       ord_wait_reg    <= 1'b1;
+      ord_filled_reg  <= |(fill_match & result_slot);
       ord_slot_reg    <= l1_grp_res_slot;
       ord_upgrade_reg <= l1_grp_res_code == `HSB_GRES_FAIL_S;
       ord_way_reg     <= l1_grp_res_way;
     end else begin
+      if (ord_valid_reg && ord_stale) ord_upgrade_reg <= 1'b0;
       if (mshr_grp_ord_ready) ord_valid_reg <= 1'b0;
       if (result_install) ord_wait_reg <= 1'b0;
     end

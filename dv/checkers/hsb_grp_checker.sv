@@ -54,6 +54,9 @@ module hsb_grp_checker #(
     input logic [           $clog2(L1_WAYS)-1:0] grp_mshr_ord_way,
     input logic [       $clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
     input logic                                  mshr_grp_ord_ready,
+    input logic                                  mshr_l1_fill_valid,
+    input logic [                          41:0] mshr_l1_fill_line,
+    input logic                                  l1_mshr_fill_ready,
     input logic                                  snp_park_empty,
     input logic                                  s_fence_done,
     input logic                                  s_amo_resp_valid,
@@ -97,6 +100,16 @@ module hsb_grp_checker #(
   wire res_held = l1_grp_res_valid &&
       (l1_grp_res_code == `HSB_GRES_LOCKED || l1_grp_res_code == `HSB_GRES_INSTALLED);
   wire res_installed = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_INSTALLED;
+  wire ord_accept = grp_mshr_ord_valid && mshr_grp_ord_ready;
+
+  // fills taken a cycle ago, whose decision stage comes after a lock result of now
+  logic        fill_taken;
+  logic [41:0] fill_taken_line;
+
+  always_ff @(posedge clk) begin
+    fill_taken      <= !rst && mshr_l1_fill_valid && l1_mshr_fill_ready;
+    fill_taken_line <= mshr_l1_fill_line;
+  end
 
   // pass bit of each lock in flight, to know which pass a failure had
   logic fail_result_pass;
@@ -121,6 +134,10 @@ module hsb_grp_checker #(
   logic                   fail_upgrade;
   logic [   WAY_BITS-1:0] fail_way;
   logic [ COUNT_BITS-1:0] written;
+  logic                   ord_pending;
+  logic                   ord_filled;
+
+  wire fill_of_failed = fill_taken && fill_taken_line == active_line[fail_slot];
 
   always_ff @(posedge clk) begin
     if (rst || grp_l1_unlock) begin
@@ -151,6 +168,22 @@ module hsb_grp_checker #(
         wait_install <= 1'b0;
       end
       written <= written + COUNT_BITS'($countones(grp_l1_bw_valid & l1_grp_bw_grant));
+    end
+  end
+
+  // fills of the failed line behind its result, up to the request
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ord_pending <= 1'b0;
+      ord_filled  <= 1'b0;
+    end else if (res_failed) begin
+      ord_pending <= 1'b1;
+      ord_filled  <= fill_taken && fill_taken_line == active_line[l1_grp_res_slot];
+    end else if (ord_accept) begin
+      ord_pending <= 1'b0;
+      ord_filled  <= 1'b0;
+    end else if (fill_of_failed) begin
+      ord_filled <= 1'b1;
     end
   end
 
@@ -251,8 +284,8 @@ module hsb_grp_checker #(
   a_ord_failed :
   assert property (@(posedge clk) disable iff (rst)
       grp_mshr_ord_valid |-> wait_install && grp_mshr_ord_slot == fail_slot &&
-      grp_mshr_ord_line == active_line[fail_slot] && grp_mshr_ord_upgrade == fail_upgrade &&
-      (!fail_upgrade || grp_mshr_ord_way == fail_way));
+      grp_mshr_ord_line == active_line[fail_slot] && (!grp_mshr_ord_upgrade || fail_upgrade) &&
+      (!grp_mshr_ord_upgrade || grp_mshr_ord_way == fail_way));
 
   // bulk writes only with every line held
   a_write_locked :
@@ -359,12 +392,22 @@ module hsb_grp_checker #(
       {grp_l1_op, grp_l1_line, grp_l1_slot, grp_l1_need_data, grp_l1_pass}
   ));
 
+  // an upgrade only from a failure in S with no fill of its line behind it, and a
+  // ReadUnique otherwise
+  a_ord_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+      grp_mshr_ord_valid |-> ord_pending &&
+      grp_mshr_ord_upgrade == (fail_upgrade && !ord_filled && !fill_of_failed));
+
+  // a waiting request keeps its payload, but an upgrade may turn into ReadUnique
   a_ord_stable :
   assert property (@(posedge clk) disable iff (rst)
       grp_mshr_ord_valid && !mshr_grp_ord_ready |=> grp_mshr_ord_valid &&
       $stable(
-      {grp_mshr_ord_line, grp_mshr_ord_upgrade, grp_mshr_ord_way, grp_mshr_ord_slot}
-  ));
+      {grp_mshr_ord_line, grp_mshr_ord_way, grp_mshr_ord_slot}
+  ) && (!grp_mshr_ord_upgrade || $past(
+      grp_mshr_ord_upgrade
+  )));
 
   for (genvar p = 0; p < BULK_PORTS; p++) begin : g_port
     a_bw_stable :
@@ -432,6 +475,9 @@ bind hsb_grp hsb_grp_checker #(
     .grp_mshr_ord_way    (grp_mshr_ord_way),
     .grp_mshr_ord_slot   (grp_mshr_ord_slot),
     .mshr_grp_ord_ready  (mshr_grp_ord_ready),
+    .mshr_l1_fill_valid  (mshr_l1_fill_valid),
+    .mshr_l1_fill_line   (mshr_l1_fill_line),
+    .l1_mshr_fill_ready  (l1_mshr_fill_ready),
     .snp_park_empty      (snp_park_empty),
     .s_fence_done        (s_fence_done),
     .s_amo_resp_valid    (s_amo_resp_valid),
