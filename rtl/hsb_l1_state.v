@@ -46,11 +46,11 @@ module hsb_l1_state #(
   reg     [        ENTRY_BITS-1:0] bulk_entry;
   integer                          port;
 
-  // a lock taken in the cycle of an unlock belongs to the next lock phase and stays
+  // a lock or pin taken in the cycle of an unlock belongs to the next lock phase and stays
   always @* begin
     state_next = state_reg;
     lock_next  = unlock ? {ENTRIES{1'b0}} : lock_reg;
-    pin_next   = pin_reg;
+    pin_next   = unlock ? {ENTRIES{1'b0}} : pin_reg;
     bulk_entry = {ENTRY_BITS{1'b0}};
 
     if (update_valid) begin

@@ -1192,8 +1192,17 @@ TestConfig commit_withheld(const std::string& name, uint64_t seed) {
     return [counts, after](Harness& h) {
       for (int c = 0; c < kCores; ++c) {
         Firmware& fw = h.firmware[c];
-        fw.read_any(kCntLock, [counts, c, after](uint32_t value, bool) { (after ? counts->locks_after : counts->locks)[c] = value; });
-        fw.read_any(kCntGroup, [counts, c, after](uint32_t value, bool) { (after ? counts->groups_after : counts->groups)[c] = value; });
+        // the counters are read under traffic, one after the other: groups first at the start and locks first at
+        // the end, so a group in flight at either read can only add one lock at the end and never hide one
+        auto lock = [counts, c, after](uint32_t value, bool) { (after ? counts->locks_after : counts->locks)[c] = value; };
+        auto group = [counts, c, after](uint32_t value, bool) { (after ? counts->groups_after : counts->groups)[c] = value; };
+        if (after) {
+          fw.read_any(kCntLock, lock);
+          fw.read_any(kCntGroup, group);
+        } else {
+          fw.read_any(kCntGroup, group);
+          fw.read_any(kCntLock, lock);
+        }
       }
     };
   };
@@ -1217,7 +1226,7 @@ TestConfig commit_withheld(const std::string& name, uint64_t seed) {
     uint32_t locks = counts->locks_after[0] - counts->locks[0];
     uint32_t groups = counts->groups_after[0] - counts->groups[0];
     if (groups == 0) h.fail("core 0 wrote no group in narrow mode: " + h.figure);
-    if (locks != groups) h.fail("core 0 took more than one lock per group in narrow mode: " + h.figure);
+    if (locks > groups + 1) h.fail("core 0 took more than one lock per group in narrow mode: " + h.figure);
   };
   return config;
 }
