@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
-the rows R1 to R6. Each row gives the failing case, its severity, the fix now
+the rows R1 to R6, and analysis of the design and its protocol models later
+added R7 to R11. Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it. Test
 names are those of the testbench (see the verification chapter); a row whose
 cover is not yet in the suite says so.
@@ -67,8 +68,8 @@ cover is not yet in the suite says so.
      - deadlock
      - Firmware sets the cap on every hart first. A block leaves reset in
        narrow mode until firmware writes COMMIT.
-     - top-level ``dr6_firmware_cap`` and ``narrow_mode``; the way-disable
-       procedure is not built yet
+     - top-level ``dr6_firmware_cap``, ``narrow_mode``, ``firmware_modulus``,
+       ``firmware_way_disable`` and ``commit_withheld``
    * - DR7
      - A block is reset while one of its snoops is parked; the home never
        gets an answer and the other harts hang. Grants in flight arrive with
@@ -83,8 +84,8 @@ cover is not yet in the suite says so.
        outbound beats than the change budget allows.
      - target missed
      - A write that newly disables more than one way is refused.
-     - not built yet: every WAY_ENABLE write is refused in this release
-       (register test ``apb_errors``)
+     - register tests ``apb_errors`` and ``apb_reconfig_errors``; the change
+       time is measured on one-way disables in ``reconfig_time_1`` to ``_3``
    * - DR9
      - The home sends a snoop every cycle; snoops take every maintenance slot
        and either starve the walk or, if the walk gets slots, miss their
@@ -94,8 +95,9 @@ cover is not yet in the suite says so.
      - One fixed acceptance rule (three in four cycles, none above the
        outbound-queue threshold); no operation waits inside the pipeline.
      - top-level ``dr9_snoop_rate`` at the highest accepted snoop rate;
-       latency assertion in the snoop checker on every run; the walk part is
-       not built yet
+       latency assertion in the snoop checker on every run; ``dr9_walk_snoops``
+       during walks; the pipeline model finds the deadlock when a walk step
+       may wait inside the pipeline and none with the reservation rule
    * - DR10
      - Harts share many lines; each lock phase misses line after line on the
        one reserved MSHR and the drain takes too long.
@@ -103,15 +105,15 @@ cover is not yet in the suite says so.
      - After a failed lock the sequencer prefetches the remaining unowned
        lines again on ordinary MSHRs; the reserved MSHR has its own
        write-back buffer.
-     - top-level random runs with a shared pool; the drain-time figure
-       belongs to the reconfiguration test, not built yet
+     - ``reconfig_time_1`` to ``_3`` with harts that share lines (worst
+       change time is the test's figure)
    * - DR11
      - Stores that each touch a different line need one lock and one write
        apiece, so the drain runs at about one line a cycle.
      - target definition
      - None in the design; the throughput target is measured on copy, log
        and spill streams and the distinct-line figure is reported beside it.
-     - throughput test, not built yet
+     - ``throughput_distinct_lines`` on both builds
    * - DR12
      - If commit meant retire for an AMO, the first AMO would wait for its
        own retirement.
@@ -131,7 +133,8 @@ cover is not yet in the suite says so.
        layout run.
      - budget
      - The RAM wrapper stacks two 64 x 256 macros; layout runs unit by unit.
-     - synthesis and layout, not run yet
+     - ``make synth SYN_UNIT=l1 SYN_BUILD=small`` maps each bank to two
+       stacked macros; layout not run yet
    * - R1
      - The modulus counts the snoop filter's ways. Two harts each lock one
        line of a two-way filter set and each need a third entry there; the
@@ -173,12 +176,66 @@ cover is not yet in the suite says so.
        dirty and a long go-ahead latency it cannot finish within the change
        budget.
      - target missed
-     - Not built yet. The walk will reserve several write-back buffers and
-       the specification will state the largest go-ahead latency it assumes.
-     - reconfiguration test, not built yet
+     - While a walk runs it has first claim on every ordinary write-back
+       buffer, and the specification bounds the go-ahead latency at 40
+       cycles.
+     - ``reconfig_time_1`` to ``_3``; the way-disable part of
+       ``reconfig_time_2`` misses the budget on the large build (known
+       issue)
    * - R6
      - A load executes while an older store has no address, reads the L1 and
        completes; the store then turns out to write the same byte.
      - wrong load value
      - Loads replay while any older SQ store has no address.
      - top-level ``store_address_unknown``
+   * - R7
+     - An ordinary fill with a dirty victim waits outside the pipeline for a
+       free write-back buffer. Two blocks fill every ordinary buffer with
+       write-backs whose go-ahead the home holds until the other block sends
+       a completion acknowledgement, and each block's acknowledgement waits
+       on a fill that waits for a buffer.
+     - deadlock
+     - A fill never waits for a buffer: with a dirty victim and no free
+       buffer it takes a clean or invalid way, or completes without
+       allocating.
+     - top-level ``fill_no_wb_buffer`` (hangs on the old rule, passes on the
+       new one); message model dirty-start run (deadlock with the old rule,
+       none with the new one)
+   * - R8
+     - A grant finds its line already present: a prefetch left for a line
+       that a load fill installed after the probe, and the group then locked
+       and wrote the line. Writing the grant data in place loses the group's
+       bytes.
+     - data corruption
+     - A dirty or locked copy is kept and the grant data dropped; a clean
+       copy takes the grant data and state in place. No second way is used.
+     - top-level ``fill_line_present``; assertion in the L1 checker; message
+       model race run
+   * - R9
+     - A lock fails on a line held in S, and the ordered Upgrade waits while
+       another transaction of the block on the line is outstanding. A snoop
+       takes the line and the block's own prefetch brings it back in E. The
+       stale Upgrade then gets a dataless grant for a line that is not at the
+       pinned way.
+     - data corruption
+     - The request leaves as ReadUnique when a fill of its line entered the
+       pipeline after the failed lock, and hsb_mshr keeps the ordered request
+       waiting until the sequencer has seen that fill.
+     - hsb_grp unit test ``ordered_stale_result``; assertion ``a_ord_fresh``;
+       top-level ``dr7_reset_parked`` reached the stale grant before the fix
+   * - R10
+     - A locked fill that finds no way reports a failure; the sequencer
+       flipped its squash pass while the L1 kept its own, so every later lock
+       of the group was squashed.
+     - hang
+     - The pass does not flip for that result.
+     - hsb_grp unit test ``ordered_stale_result``
+   * - R11
+     - A failed lock pins its way, and the ordered ReadUnique that follows
+       installs the line in another way, so the pin stays and a set can end
+       with every way pinned.
+     - hang
+     - Every pin clears with the unlock, as the locks do; no ordered request
+       is outstanding then.
+     - top-level ``opposite_groups``, ``dr2_park_full`` and
+       ``dr3_merge_race`` (small build) hung without it
