@@ -32,17 +32,22 @@ rollback or a central arbiter.
   conflict, at the group-line limit and on every sealing trigger (fence, AMO,
   MODE write, COMMIT, refused merge, watermark, drain timer, partial-cover
   load). Two stores a cycle, the second able to merge into the first's entry.
-- Group sequencer: ownership probes and prefetches, lock phase started only
-  with the parking buffer empty, locks in strictly ascending rank, squash and
-  ordered ReadUnique or Upgrade on the reserved MSHR after a failed lock,
+- Group sequencer: ownership probes and ReadUniquePrefetch for every line of
+  the head group and the next sealed group that is not held in E or M,
+  overlapped with the current group's locks and bulk write, lock phase started
+  only with the parking buffer empty, locks in strictly ascending rank, squash
+  and ordered ReadUnique or Upgrade on the reserved MSHR after a failed lock,
   merge of old data only from the operation that sets the lock, bulk write of
   up to four lines a cycle, all locks cleared in one cycle. AMOs (swap, add,
   and, or, xor, min, max, minu, maxu, 32 and 64 bits) run as one-line groups.
 - L1 of 64 KB, 8 ways, with one tag copy per load port and one for the
   maintenance pipeline, eight data banks behind the RAM wrapper, state, lock
   and pin bits in flops, pseudo-LRU replacement that skips locked, pinned and
-  disabled ways, and an in-order maintenance pipeline for snoops, fills, probes
-  and locks.
+  disabled ways, and an in-order maintenance pipeline for snoops, fills, probes,
+  locks and way-walk steps. A fill never waits for a write-back buffer: with a
+  dirty victim and no free buffer it takes a clean or invalid way or completes
+  without allocating. A grant that finds its line present keeps a dirty or
+  locked copy.
 - 16 MSHRs with merged load waiters, the last reserved for ordered requests
   with its own write-back buffer, two-phase write-back with cancel, CompAck,
   replay of waiting loads when a transaction ends without data.
@@ -53,9 +58,16 @@ rollback or a central arbiter.
 - Two load ports with byte-granular forwarding from the SQ and the SB and
   replay on partial cover, missing store data, unknown older store address,
   older AMO, bank conflict, missing MSHR and invalidation in flight.
-- APB registers for mode, drain timer, watermark, rank cap and status, with
-  event counters; the block leaves reset in narrow mode until firmware writes
-  COMMIT.
+- APB registers for mode, drain timer, watermark, way enables, rank cap,
+  commit, status and epoch, with event counters; the block leaves reset in
+  narrow mode until firmware writes COMMIT.
+- Reconfiguration while running: a WAY_ENABLE or RANK_CAP write seals the open
+  region and starts a new epoch, enters narrow mode when the modulus changes,
+  lets old-epoch groups drain under their own modulus, walks the disabled way
+  (dirty lines written back with up to seven write-backs in flight, clean lines
+  invalidated, notices sent) while new-epoch lock phases wait, and reports
+  done; firmware then commits. Snoops are accepted by the same rule
+  throughout.
 
 ## Layout
 
@@ -89,10 +101,10 @@ the same RTL with the overrides in the Makefile (`G_small`).
 ## Running
 
 `make lint elab test` is the test command; `.ci/run` installs what it needs,
-runs it and then runs `make mutants` (the mutant rows of the units whose own
-tests pass). `make model` runs the Murphi models, outside CI. `make synth`
-synthesizes and times the block with the OpenROAD flow that `FLOW_HOME`
-names, also outside CI.
+runs it and then runs `make mutants` (the rows of hsb_sb and hsb_grp in
+`dv/mutants/mutants.tsv`). `make model` runs the Murphi models, outside CI.
+`make synth` synthesizes and times the block with the OpenROAD flow that
+`FLOW_HOME` names, also outside CI.
 
 ## Measured results
 
@@ -105,16 +117,23 @@ requirements of the block.
 | committed stores a cycle, sequential 8-byte stores, all lines owned, group mode | 1.9 / 0.95 | 2.000 | 1.000 |
 | committed stores a cycle, 8-byte stores cycling over four lines | 1.9 / 0.95 | 2.000 | 1.000 |
 | committed stores a cycle, stack-spill bursts | 1.9 / 0.95 | 2.000 | 1.000 |
-| committed stores a cycle, each store to a different line | none | 0.571 | 0.444 |
+| committed stores a cycle, each store to a different line | none | @DISTINCT_L@ | @DISTINCT_S@ |
 | stores per data-array line write, four-line stream, group mode, reset drain timer and watermark | at least 8 | 31.7 | 16.0 |
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
+| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | @COLD_L@ | @COLD_S@ |
+| lines of that copy first owned through ReadUniquePrefetch | none | @PF_L@ | @PF_S@ |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, worst over the reconfiguration tests | at most 2,000 | @CHANGE_L@ | @CHANGE_S@ |
+| largest answer time of a snoop to an unlocked line, cycles, over every top-level test | at most 12 | @SNOOP_L@ | @SNOOP_S@ |
 
-The store streams are the top-level tests `throughput_*` and `write_count_*`
-(see the verification chapter for how they measure). The 12-cycle answer
-limit for a snoop to an unlocked line is asserted by the bound snoop checker
-in every top-level test; the testbench's own latency figure at the ports
-cannot tell parked snoops apart and is not a measure of that limit. Way and
-modulus changes and layout have not been measured.
+The store streams are the top-level tests `throughput_*` and `write_count_*`,
+the copy is `copy_stream_cold`, and the change times come from
+`reconfig_time_1` to `_3` (full store traffic on four harts, snoops at the
+highest accepted rate, every line of the disabled way dirty, the L2 side's
+go-ahead within the bound of the interface specification), `firmware_*`,
+`way_disable_locked*`, `dr9_walk_snoops` and `commit_withheld` (see the
+verification chapter for how each measures). The snoop answer time is taken by
+the bound snoop checker for every snoop that was neither parked nor held up by
+the outbound channels, and the runner prints the largest over the run.
 
 ### Synthesis
 
@@ -161,49 +180,45 @@ shared with other builds.
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- Reconfiguration while running is not built: WAY_ENABLE writes are refused
-  and RANK_CAP is accepted only in narrow mode, so the epoch sequence, the way
-  walk and the 2,000-cycle change target are not there yet.
-- The sequencer sends ownership prefetches mainly for groups that follow a
-  failed lock, so a lock phase on lines that are not owned still takes them
-  one by one on the reserved MSHR in other cases.
-- Ordinary fills wait outside the maintenance pipeline for a free write-back
-  buffer. Analysis with the protocol model found that two blocks could then
-  wait on each other's completion acknowledgements through their ordinary
-  buffers; no run has shown it. The fix is to let such a fill take a clean or
-  invalid way, or complete without allocating.
-- The message model's passing configuration took 311 s on a loaded machine,
-  over the five-minute budget. It checks four lines and one operation per
-  block; the reserved write-back buffer deadlock was not reproduced by a model
-  run, and the pipeline model's liveness check is left out because it does not
-  finish in time.
-- There is no `make pnr` yet. `make synth` has not finished on the whole
-  block, and hsb_sb has not been synthesized: its forwarding searches index the
-  whole entry array with variable offsets, which keeps technology mapping busy
-  for a long time. Every unit that was synthesized alone meets 400 MHz at both
-  corners (see Synthesis), but paths between units are not timed.
-- The notice line of hsb_l1 is not registered, and a path through it misses
-  400 MHz by about 0.9 ns at the slow corner, added up from the unit figures
-  (it has not been timed whole). hsb_l1 brings `l1_notice_line` out 1,711 ps
-  after the clock (from the m1 line register through the victim choice),
-  hsb_fwd compares it with the s1 line and withdraws the miss request 406 ps
-  later, and the miss accept in hsb_mshr takes 1,254 ps more to its MSHR
-  state, which arrives at about 3,370 ps. The loop back through
-  `mshr_fwd_accept` to the s1 response register arrives at about 2,760 ps.
-  Registering the notice in hsb_l1 removes both, and the notice windows of
-  hsb_fwd then move one stage later.
-- The coverage and formal targets do not exist yet. Mutants run in CI for
-  hsb_sb and hsb_grp only (10 of the 30 rows of `dv/mutants/mutants.tsv`);
-  nine are killed and one (M11) is waived as equivalent by reading, without an
-  eqy proof. The other rows wait for their units' own tests.
-- Stores that each touch a different line drain at 0.571 (large) and 0.444
-  (small) stores a cycle, below the one line a cycle that lock ops issued one
-  a cycle would allow; the sequencer still spends a finish and an idle cycle
-  per group.
+- The 2,000-cycle change target is missed on the large build in
+  `reconfig_time_2`: a way disable on one hart took 2,136 cycles from the
+  write to done, with every line of the way dirty, snoops at the highest
+  accepted rate and the outbound channels ready 70 percent of the time. The
+  walk uses the seven ordinary write-back buffers, and each write-back holds
+  its buffer for about 50 cycles at a 40-cycle go-ahead; letting the walk also
+  use the reserved buffer was not tried.
+- The whole block has not finished `make synth` (technology mapping still ran
+  after 44 minutes), there is no `make pnr`, and paths between units are not
+  timed. @SYN_KNOWN@
+- The coverage and formal targets do not exist yet.
+- Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
+  the table because their lines are gone after the sequencer and SB rewrites.
+  A run of every row against the current RTL, through a faster ccache-based
+  runner that was not adopted, killed 22 rows and proved M26 equivalent with
+  eqy, but M11, M12 and M28 survive as equivalent by reading (three waivers,
+  one more than allowed; eqy proofs of them did not finish) and M13 survives
+  its test (`lock_failed` in the maintenance pipeline) and needs a new one.
+  That run took about 20 minutes on a shared machine, which would take CI
+  past half an hour.
+- hsb_mshr accepts every prefetch request and drops one it cannot take
+  without telling the sequencer, which then waits up to 63 cycles before it
+  treats the line as dropped and goes through the ordered request.
+- A copy into lines that no block holds drains well below the owned-line
+  rates (see the table): the sequencer caps outstanding prefetches, waits for
+  every line of a group before its first lock and looks only one group ahead.
+  In a test with two lines that every core shares and snoops at a high rate,
+  a store took up to about 9,000 cycles to become visible; no test measures
+  store-to-visibility time.
+- In narrow mode a prefetch for the next group and the head group's ordered
+  request were seen evicting each other's line in a set with seven enabled
+  ways for about 1,000 cycles before the drain went on.
+- While a walk runs it keeps every ordinary write-back buffer, including
+  during its clean tail, so more fills complete without allocating then.
+- The protocol models stay far below full size (two-way single-set caches,
+  two-line groups, two ranks), and a group together with a load miss on one
+  block is checked only by a hand run that did not finish.
+- Valid outputs are held low in reset both by hsb_top and by some units
+  themselves; the two layers agree, and one could be dropped.
 - The TSO checker leaves out of the coherence order a store that became
   visible inside its own block and was then lost with the dirty line in a
   reset, so loads of such bytes after a reset are checked less strictly.
-- A fill that finds its line already present rewrites it in place; an
-  assertion now guards against a dirty or locked line, but the pipeline does
-  not refuse such a fill itself.
-- hsb_sb.v and hsb_mshr.v are past 600 lines of logic and are not split yet.
