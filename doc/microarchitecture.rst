@@ -239,13 +239,17 @@ A line sits in the bank pair chosen by ``set[1:0]``; half 0 is in bank
 way}``. Bank priority in a cycle: the maintenance pipeline's access, then the
 bulk writes, then the load ports (port 0 first).
 
-``l1_notice_valid`` with ``l1_notice_line`` is raised in the cycle in which an
-operation invalidates or evicts a line, or decides that a fill will not
-allocate. ``hsb_fwd`` replays with reason 7 every load to that line that is
-between its S0 and the cycle before its response leaves its output registers.
-A notice in the response cycle itself does not count, because ``hsb_snp``
-registers the notice onto ``s_notice_*`` and the core therefore sees the
-response first. A load that is served by stores or replays for reasons 1 to
+``l1_notice_valid`` with ``l1_notice_line`` leaves a register in ``hsb_l1``
+in the cycle after an operation invalidates or evicts a line in M1, or decides
+in M1 that a fill will not allocate. ``hsb_fwd`` replays with reason 7 every
+load to that line that is between its S0 and the cycle before its response
+leaves its output registers. A notice in the response cycle itself does not
+count, because ``hsb_snp`` registers the notice onto ``s_notice_*`` and the
+core therefore sees the response first. Because the notice comes a cycle after
+the change, a load that read the tags or the state in that M1 cycle is still in
+S1 or S2 when the notice arrives, and a load in S3 has read the line before
+the change but answers before the core sees the notice. The register keeps the
+victim choice off the miss acceptance path. A load that is served by stores or replays for reasons 1 to
 4 ignores ``l1_fwd_tag_grant``. This keeps the
 notice rule of the interface specification and covers a fill that reuses the
 way while a load is in flight.
@@ -314,7 +318,8 @@ valid and payload until ready.
   each other's updates in order. A fill writes its tag into every tag copy in
   M1. Because a fill takes two issue slots (below), M0 is empty while the fill
   is in M1, so the pipeline's own tag copy is never read and written in one
-  cycle and the next operation reads the new tag. Notices are raised here.
+  cycle and the next operation reads the new tag. Notices are decided here and
+  leave from a register in the next cycle.
 * M2: the operation's one data access (a read of both banks of the line's
   pair, or a write of both).
 * M3: read data leaves on ``l1_rdata`` with a destination and a tag.

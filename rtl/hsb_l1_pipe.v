@@ -450,8 +450,21 @@ module hsb_l1_pipe #(
   assign touch_way = update_way;
 
   // notices
-  assign l1_notice_valid = ~rst & (snoop_notice | fill_evict | (is_fill & ~fill_alloc) | walk_acts);
-  assign l1_notice_line = fill_evict ? victim_line : is_walk ? walk_line : m1_line_reg;
+  // The notice is decided in M1 but leaves from a register in M2, to keep the victim choice off
+  // the miss acceptance path. A load that read the line in M1 is still in S1 or S2 when it arrives.
+  wire notice_now = snoop_notice | fill_evict | (is_fill & ~fill_alloc) | walk_acts;
+  wire [LINE_BITS-1:0] notice_line_now = fill_evict ? victim_line : is_walk ? walk_line : m1_line_reg;
+  reg notice_valid_reg;
+  reg [LINE_BITS-1:0] notice_line_reg;
+
+  always @(posedge clk) begin
+    if (rst) notice_valid_reg <= 1'b0;
+    else notice_valid_reg <= notice_now;
+    notice_line_reg <= notice_line_now;
+  end
+
+  assign l1_notice_valid = notice_valid_reg;
+  assign l1_notice_line  = notice_line_reg;
 
   // m2 results
   reg [RDATA_TAG_BITS-1:0] snoop_tag;
