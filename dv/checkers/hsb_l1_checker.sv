@@ -55,6 +55,9 @@ module hsb_l1_checker #(
     input logic [              1:0] l1_snp_res_action,
     input logic [SNOOP_ID_BITS-1:0] l1_snp_res_id,
     input logic                     l1_mshr_fill_done_valid,
+    input logic                     l1_mshr_fill_done_alloc,
+    input logic                     l1_notice_valid,
+    input logic [    LINE_BITS-1:0] l1_notice_line,
     input logic                     l1_grp_res_valid,
     input logic                     l1_mshr_wb_take_valid,
     input logic                     l1_rdata_valid,
@@ -81,6 +84,10 @@ module hsb_l1_checker #(
     input logic [         ROW_BITS-1:0] tag_read_row,
     input logic                         update_valid,
     input logic                         update_lock,
+    input logic [         SET_BITS-1:0] update_set,
+    input logic [         WAY_BITS-1:0] update_way,
+    input logic                         update_state_write,
+    input logic [                  1:0] update_state,
     input logic [        LINE_BITS-1:0] update_line,
     input logic [          L1_WAYS-1:0] repl_candidate,
     input logic [         WAY_BITS-1:0] repl_way,
@@ -203,6 +210,57 @@ module hsb_l1_checker #(
       (grp_l1_valid & l1_grp_ready) | walk_take;
   wire [WAY_BITS+SET_BITS-1:0] fill_entry = {tag_write_set, fill_way};
   wire [WAY_BITS+SET_BITS-1:0] maint_entry = {maint_set, maint_way};
+
+  // shadow of the tag copies, which reset leaves alone
+  logic [ROW_BITS-1:0] tag_shadow[L1_SETS];
+
+  always_ff @(posedge clk) begin
+    if (tag_write_valid) tag_shadow[tag_write_set] <= tag_write_row;
+  end
+
+  // lines that leave the cache in this cycle
+  logic                 notice_due;
+  logic [LINE_BITS-1:0] notice_due_line;
+
+  always_comb begin
+    logic [ROW_BITS-1:0] row;
+    notice_due = 1'b0;
+    notice_due_line = '0;
+    row = tag_shadow[update_set];
+    if (update_valid && update_state_write && update_state == `HSB_ST_I &&
+        state_vec[2*{update_set, update_way}+:2] != `HSB_ST_I) begin
+      notice_due = 1'b1;
+      notice_due_line = {row[update_way*TAG_BITS+:TAG_BITS], update_set};
+    end
+    row = tag_shadow[tag_write_set];
+    for (int way = 0; way < L1_WAYS; way++) begin
+      if (tag_write_valid && state_vec[2*(tag_write_set*L1_WAYS+way)+:2] != `HSB_ST_I &&
+          tag_write_row[way*TAG_BITS+:TAG_BITS] != row[way*TAG_BITS+:TAG_BITS]) begin
+        notice_due = 1'b1;
+        notice_due_line = {row[way*TAG_BITS+:TAG_BITS], tag_write_set};
+      end
+    end
+  end
+
+  // The notice leaves hsb_l1 one cycle after the line does. hsb_fwd counts its load windows
+  // from that cycle, so a notice that came late or early would let a stale load through.
+  a_notice_on_loss :
+  assert property (@(posedge clk) disable iff (rst)
+      notice_due |=> l1_notice_valid && l1_notice_line == $past(
+      notice_due_line
+  ))
+  else $error("a line left the cache without a notice in the next cycle");
+
+  a_notice_no_alloc :
+  assert property (@(posedge clk) disable iff (rst) m1_fill ##1 l1_mshr_fill_done_valid &&
+      !l1_mshr_fill_done_alloc |-> l1_notice_valid && l1_notice_line == $past(
+      update_line
+  ))
+  else $error("a fill that did not allocate raised no notice with its results");
+
+  a_notice_reset :
+  assert property (@(posedge clk) rst ##1 rst |-> !l1_notice_valid)
+  else $error("notice during reset");
 
   // locked lines
   a_lock_owned :
@@ -464,6 +522,9 @@ bind hsb_l1 hsb_l1_checker #(
     .l1_snp_res_action      (l1_snp_res_action),
     .l1_snp_res_id          (l1_snp_res_id),
     .l1_mshr_fill_done_valid(l1_mshr_fill_done_valid),
+    .l1_mshr_fill_done_alloc(l1_mshr_fill_done_alloc),
+    .l1_notice_valid        (l1_notice_valid),
+    .l1_notice_line         (l1_notice_line),
     .l1_grp_res_valid       (l1_grp_res_valid),
     .l1_mshr_wb_take_valid  (l1_mshr_wb_take_valid),
     .l1_rdata_valid         (l1_rdata_valid),
@@ -486,6 +547,10 @@ bind hsb_l1 hsb_l1_checker #(
     .tag_read_row           (tag_read_row),
     .update_valid           (update_valid),
     .update_lock            (update_lock),
+    .update_set             (update_set),
+    .update_way             (update_way),
+    .update_state_write     (update_state_write),
+    .update_state           (update_state),
     .update_line            (u_pipe.m1_line_reg),
     .repl_candidate         (repl_candidate),
     .repl_way               (repl_way),
