@@ -234,8 +234,9 @@ module hsb_fwd #(
       end
 
       // s2: pick the doubleword, align it and apply late notices
-      // notices are checked up to s2 only; one in the response cycle reaches the
-      // core a cycle later through the notice register in hsb_snp
+      // Notices are checked up to s2 only. A load in s3 may have read the line before the L1
+      // dropped it, but its response reaches the core first, because the notice comes a cycle
+      // after the change and hsb_snp registers it again.
       wire s2_notice = l1_notice_valid & (l1_notice_line == s2_line_reg);
       wire [255:0] half_line = l1_fwd_data[256*port+:256];
       wire [63:0] cache_doubleword = half_line[64*s2_offset_reg[4:3]+:64];
