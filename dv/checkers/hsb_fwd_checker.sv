@@ -163,6 +163,15 @@ module hsb_fwd_checker #(
           fwd_mshr_id[ID_BITS*port+:ID_BITS] == id_q[1])
       else $error("miss hand-off without a load in s1 (port %0d)", port);
 
+      // The notice leaves the L1 a cycle after the change, so a hand-off in that M1 cycle
+      // would see it only in the next cycle.
+      logic [41:0] handoff_line_q;
+      always_ff @(posedge clk) handoff_line_q <= line[fwd_mshr_id[ID_BITS*port+:ID_BITS]];
+
+      assert property (disable iff (rst) handoff_q[1] && l1_notice_valid |->
+          l1_notice_line != handoff_line_q)
+      else $error("miss hand-off in the cycle before a notice to its line (port %0d)", port);
+
       assert property (disable iff (rst) handoff[port] |-> ##(LATENCY-1) !s_load_resp_valid[port])
       else $error("load answered after its miss hand-off (port %0d)", port);
 
