@@ -117,13 +117,13 @@ requirements of the block.
 | committed stores a cycle, sequential 8-byte stores, all lines owned, group mode | 1.9 / 0.95 | 2.000 | 1.000 |
 | committed stores a cycle, 8-byte stores cycling over four lines | 1.9 / 0.95 | 2.000 | 1.000 |
 | committed stores a cycle, stack-spill bursts | 1.9 / 0.95 | 2.000 | 1.000 |
-| committed stores a cycle, each store to a different line | none | @DISTINCT_L@ | @DISTINCT_S@ |
+| committed stores a cycle, each store to a different line | none | 0.615 | 0.500 |
 | stores per data-array line write, four-line stream, group mode, reset drain timer and watermark | at least 8 | 31.7 | 16.0 |
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
-| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | @COLD_L@ | @COLD_S@ |
-| lines of that copy first owned through ReadUniquePrefetch | none | @PF_L@ | @PF_S@ |
-| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, worst over the reconfiguration tests | at most 2,000 | @CHANGE_L@ | @CHANGE_S@ |
-| largest answer time of a snoop to an unlocked line, cycles, over every top-level test | at most 12 | @SNOOP_L@ | @SNOOP_S@ |
+| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.574 | 0.297 |
+| lines of that copy first owned through ReadUniquePrefetch | none | 3,905 of 4,000 | 3,736 of 4,000 |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, worst over the reconfiguration tests | at most 2,000 | 3,326 (miss) | 1,950 |
+| largest answer time of a snoop to an unlocked line, cycles, over every top-level test | at most 12 | 8 | 8 |
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
 the copy is `copy_stream_cold`, and the change times come from
@@ -163,10 +163,10 @@ macros.
 | hsb_fwd | 3,572 | 489 | 1,094.1 | 1,311.9 | 32.6 | 36.7 | 40 s |
 | hsb_snp | 8,175 | 1,140 | 1,194.0 | 1,352.9 | 32.6 | 42.1 | 68 s |
 | hsb_mshr | 169,678 | 21,097 | 259.8 | 1,017.0 | 63.1 | 43.2 | 8 min 15 s |
-| hsb_l1 | 79,700 | 37,856 | 288.9 | 1,087.6 | 32.6 | 18.9 | 9 min 46 s |
+| hsb_l1 | 87,035 | 38,678 | 267.3 | 1,116.1 | 32.6 | 19.0 | about 14 min |
 | hsb_grp | 31,076 | 3,129 | 761.8 | 1,299.1 | 62.3 | 43.6 | 3 min 0 s |
 | hsb_cfg | 1,763 | 246 | 1,090.2 | 1,312.6 | 78.9 | 43.2 | 39 s |
-| hsb_l1, small build | 60,849 | 36,143 | 254.5 | 1,021.9 | 32.6 | 27.2 | 5 min 8 s |
+| hsb_l1, small build, before the notice register | 60,849 | 36,143 | 254.5 | 1,021.9 | 32.6 | 27.2 | 5 min 8 s |
 
 hsb_sb has no figures: its small build was still in technology mapping after
 19 minutes and was stopped. The hsb_l1 figures include its macros, 8
@@ -180,16 +180,26 @@ shared with other builds.
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- The 2,000-cycle change target is missed on the large build in
-  `reconfig_time_2`: a way disable on one hart took 2,136 cycles from the
-  write to done, with every line of the way dirty, snoops at the highest
-  accepted rate and the outbound channels ready 70 percent of the time. The
-  walk uses the seven ordinary write-back buffers, and each write-back holds
-  its buffer for about 50 cycles at a 40-cycle go-ahead; letting the walk also
-  use the reserved buffer was not tried.
+- The 2,000-cycle change target is missed on the large build. In
+  `reconfig_time_2` (a known failure) a way disable on one hart took 2,136
+  cycles from the write to done, with every line of the way dirty, snoops at
+  the highest accepted rate and the outbound channels ready 70 percent of the
+  time. `dr9_walk_snoops` and `firmware_way_disable`, which time their changes
+  but do not check the limit, saw a way enable take 3,326 and 2,026 cycles and
+  a way disable 2,136 cycles, most of it spent draining the old-epoch groups
+  under heavy snoop traffic. The walk uses the seven ordinary write-back
+  buffers, and each write-back holds its buffer for about 50 cycles at a
+  40-cycle go-ahead. The figures move by several hundred cycles with small
+  timing changes; no fix has been tried yet.
 - The whole block has not finished `make synth` (technology mapping still ran
   after 44 minutes), there is no `make pnr`, and paths between units are not
-  timed. @SYN_KNOWN@
+  timed. hsb_sb has no figures: its unit run was still in technology mapping
+  after 31 minutes, with about 250,000 generic cells, most of them in the
+  byte-write muxes of the data flops, the four bulk read ports and the
+  forwarding searches. The notice line now leaves hsb_l1 from a register, so
+  the path from it through hsb_fwd to the miss accept in hsb_mshr, added up
+  from unit figures, has about 700 ps of slack at the slow corner; it has not
+  been timed whole.
 - The coverage and formal targets do not exist yet.
 - Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
   the table because their lines are gone after the sequencer and SB rewrites.
