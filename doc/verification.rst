@@ -576,22 +576,16 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - failed
      - known failures
    * - large, every test
-     - 45
+     - 56
      - 0
      - 1
    * - small, every test
-     - 45
+     - 57
      - 0
-     - 1
+     - 0
 
-A block sends ReadUniquePrefetch mainly after a lock of its group has
-failed, for the group's other lines that it does not own. The DR5 tests
-therefore make the lock fail on purpose, and in both builds each run sends
-about 250 prefetches, of which 50 to 65 are Nacked. The large build counts
-19 and 22 loads replayed after a Nack, the small build 9 and 4. Seeds 1 to 4
-and 6 to 9 of the same tests reached both cover points on both builds, with
-at least 16 such loads per run in the large build and at least 4 in the small
-one.
+The DR5 tests make prefetches meet locked lines on purpose, so that some are
+Nacked and loads that joined them replay.
 
 Before the home node granted filter entries in arrival order, the
 ``filter_set_cap`` traffic hung on both builds with most seeds, because the
@@ -605,22 +599,22 @@ overwrote the line that the group had written. A load that cannot join the
 open transaction of its line now replays, and ``reset_all`` passes on both
 builds.
 
-``fill_no_wb_buffer`` hangs on both builds, and the watchdog ends it at
-cycle 30,245 (large) and 30,189 (small). Cores 0 and 1 stop after 111 to 212
-stores each. Every ordinary write-back buffer of both blocks then holds a
-WriteBack waiting for its go-ahead, and each block has a granted fill waiting
-for a write-back buffer, so neither sends the CompAck that the other's
-go-aheads wait for. The test is a known
-failure until a fill no longer waits for a write-back buffer.
+With the earlier rule, under which a fill with a dirty victim waited for a
+free write-back buffer, ``fill_no_wb_buffer`` hung on both builds, and the
+watchdog ended it at cycle 30,245 (large) and 30,189 (small). Every ordinary
+write-back buffer of both blocks then held a WriteBack waiting for its
+go-ahead, and each block had a granted fill waiting for a buffer, so neither
+sent the CompAck that the other's go-aheads waited for. With the current rule
+it passes on both builds, with all seven ordinary buffers of both blocks busy
+and 777 (large) and 539 (small) go-aheads held back.
 
-``copy_stream_cold`` passes on both builds. A group that follows a failed lock
-prefetches its lines, and in a cold stream nearly every group follows one, so
-3,839 of the 4,000 destination lines (large) and 3,976 (small) were first
-installed by ReadUniquePrefetch and the rest by ordered ReadUnique.
+``copy_stream_cold`` passes on both builds: 3,905 of the 4,000 destination
+lines (large) and 3,736 (small) were first installed by ReadUniquePrefetch
+and the rest by ordered ReadUnique.
 
 ``fill_line_present`` reaches a data grant to a line that the block still
-holds 40 times in the large build (14 ordered ReadUnique, 26
-ReadUniquePrefetch) and 36 times in the small one (10 and 26). Every log
+holds 53 times in the large build (17 ordered ReadUnique, 36
+ReadUniquePrefetch) and 63 times in the small one (23 and 40). Every log
 gives the same count for its own test.
 
 Measured figures
@@ -651,12 +645,12 @@ cores.
      - 1.000
    * - ``throughput_distinct_lines``
      - none
-     - 0.571
-     - 0.444
+     - 0.615
+     - 0.500
    * - ``copy_stream_cold``
      - none
-     - 0.397
-     - 0.208
+     - 0.574
+     - 0.297
    * - ``write_count_groups``
      - at least 8 stores a write
      - 31.7
