@@ -227,6 +227,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - The protocol models stay far below full size (two-way single-set caches,
   two-line groups, two ranks), and a group together with a load miss on one
   block is checked only by a hand run that did not finish.
+- Some code is repeated: the byte-mask and youngest-entry functions in hsb_sb
+  and hsb_sb_search, and instruction builders and test set-up between the
+  top-level test files.
 - Valid outputs are held low in reset both by hsb_top and by some units
   themselves; the two layers agree, and one could be dropped.
 - The TSO checker leaves out of the coherence order a store that became
