@@ -423,7 +423,10 @@ specification or the microarchitecture are marked new.
    back after the failed lock (in the pinned way or another) locks that copy
    and unpins the way; a dataless grant is then expected, because the home
    still records the block as a holder. Only a data grant with no copy left
-   installs into the pinned way (test case P4).
+   installs into the pinned way (test case P4). The RTL keeps out of this
+   case by a stronger rule: when a fill of the line enters the pipeline
+   after the failed lock, the ordered request leaves as ReadUnique rather
+   than Upgrade, and every pin clears with the unlock.
 #. New: the block may send a ReadShared for a line that it holds in M (the
    request can leave after a group has locked and written the line). The L2
    side answers it without snooping the block, and rule 5 keeps the dirty
