@@ -25,29 +25,6 @@ constexpr int kFillLatency = 16;
 
 constexpr uint64_t kPresentBase = 0x18000;
 
-Instr store(uint64_t addr, uint64_t data = 0) {
-  Instr instr;
-  instr.kind = Kind::Store;
-  instr.addr = addr;
-  instr.size = 3;
-  instr.data = data;
-  return instr;
-}
-
-Instr load(uint64_t addr, int size = 3) {
-  Instr instr;
-  instr.kind = Kind::Load;
-  instr.addr = addr;
-  instr.size = size;
-  return instr;
-}
-
-Instr fence() {
-  Instr instr;
-  instr.kind = Kind::Fence;
-  return instr;
-}
-
 std::string fixed(double value, int digits) {
   char text[32];
   std::snprintf(text, sizeof text, "%.*f", digits, value);
@@ -132,7 +109,7 @@ Generator copy_generator(Harness* h, std::shared_ptr<CopyRun> run) {
           s.load_next = false;
           return true;
         }
-        out = store((copy_dest(core) << 6) + 8 * s.issued, model.rng.next());
+        out = store((copy_dest(core) << 6) + 8 * s.issued, 3, model.rng.next());
         s.load_next = true;
         if (++s.issued == kCopyStores) s.stage = CopyStage::Done;
         return true;
@@ -261,7 +238,7 @@ TestConfig fill_no_wb_buffer(const std::string& name, uint64_t seed) {
               h.checker.add_lines(Pool::Private, {line});
               h.checker.private_owner[line] = c;
               uint64_t addr = (line << 6) + 8 * static_cast<uint64_t>(round % 8);
-              body.push_back(for_load ? load(addr) : store(addr, line * 8 + static_cast<uint64_t>(round)));
+              body.push_back(for_load ? load(addr) : store(addr, 3, line * 8 + static_cast<uint64_t>(round)));
             }
       }
       h.cores[c].generator = repeat(body, 100000);

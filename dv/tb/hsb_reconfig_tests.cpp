@@ -387,29 +387,6 @@ struct Mix {
   bool filled(int core) const { return fill_next[core] >= fill[core].size(); }
 };
 
-Instr store(uint64_t addr, int size, uint64_t data) {
-  Instr instr;
-  instr.kind = Kind::Store;
-  instr.addr = addr;
-  instr.size = size;
-  instr.data = data;
-  return instr;
-}
-
-Instr load(uint64_t addr, int size = 3) {
-  Instr instr;
-  instr.kind = Kind::Load;
-  instr.addr = addr;
-  instr.size = size;
-  return instr;
-}
-
-Instr fence() {
-  Instr instr;
-  instr.kind = Kind::Fence;
-  return instr;
-}
-
 Generator mix_generator(Harness* h, std::shared_ptr<Mix> mix) {
   return [h, mix](int core, Instr& out) {
     Random& rng = h->cores[core].rng;

@@ -159,14 +159,6 @@ TestConfig register_config(const std::string& name, uint64_t seed) {
   return config;
 }
 
-Instr private_store(uint64_t addr, uint64_t data) {
-  Instr instr;
-  instr.kind = Kind::Store;
-  instr.addr = addr;
-  instr.data = data;
-  return instr;
-}
-
 }  // namespace
 
 std::vector<TestCase> register_tests() {
@@ -212,7 +204,7 @@ std::vector<TestCase> register_tests() {
                        h.cores[0].generator = [count, harness](int, Instr& out) {
                          if (*count >= 1500 || harness->cycle >= 2200) return false;
                          uint64_t n = (*count)++;
-                         out = private_store(((0x60000 + n % 8) << 6) + 8 * ((n / 8) % 8), n * 0x9e3779b97f4a7c15ull);
+                         out = store(((0x60000 + n % 8) << 6) + 8 * ((n / 8) % 8), 3, n * 0x9e3779b97f4a7c15ull);
                          return true;
                        };
                        Firmware& fw = h.firmware[0];

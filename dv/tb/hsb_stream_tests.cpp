@@ -61,21 +61,6 @@ struct StreamRun {
   }
 };
 
-Instr store(uint64_t addr, uint64_t data) {
-  Instr instr;
-  instr.kind = Kind::Store;
-  instr.addr = addr;
-  instr.size = 3;
-  instr.data = data;
-  return instr;
-}
-
-Instr fence() {
-  Instr instr;
-  instr.kind = Kind::Fence;
-  return instr;
-}
-
 uint64_t region_base(int core) { return kStreamBase + kCoreStride * static_cast<uint64_t>(core); }
 
 std::vector<uint64_t> region_lines(Pattern pattern, int core) {
@@ -124,7 +109,7 @@ Generator stream_generator(Harness* h, std::shared_ptr<StreamRun> run) {
     switch (s.stage) {
       case Stage::Warm:
         if (s.warm_next < s.lines.size()) {
-          out = store(s.lines[s.warm_next++] << 6, model.rng.next());
+          out = store(s.lines[s.warm_next++] << 6, 3, model.rng.next());
           return true;
         }
         out = fence();
@@ -145,7 +130,7 @@ Generator stream_generator(Harness* h, std::shared_ptr<StreamRun> run) {
         [[fallthrough]];
       case Stage::Stream:
         if (s.issued < kStreamStores) {
-          out = store(stream_address(run->pattern, s, model.rng, s.issued), model.rng.next());
+          out = store(stream_address(run->pattern, s, model.rng, s.issued), 3, model.rng.next());
           s.issued++;
           return true;
         }

@@ -104,6 +104,30 @@ struct Instr {
   int store_ref = -1;
 };
 
+inline Instr store(uint64_t addr, int size = 3, uint64_t data = 0) {
+  Instr instr;
+  instr.kind = Kind::Store;
+  instr.addr = addr;
+  instr.size = size;
+  instr.data = data;
+  return instr;
+}
+
+inline Instr load(uint64_t addr, int size = 3) {
+  Instr instr;
+  instr.kind = Kind::Load;
+  instr.addr = addr;
+  instr.size = size;
+  return instr;
+}
+
+inline Instr fence() {
+  Instr instr;
+  instr.kind = Kind::Fence;
+  return instr;
+}
+
+
 struct Counters {
   uint64_t loads = 0;
   uint64_t stores = 0;

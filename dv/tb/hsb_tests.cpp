@@ -9,29 +9,6 @@ constexpr uint64_t kSharedBase = 0x10000;
 constexpr uint64_t kPrivateBase = 0x20000;
 constexpr uint64_t kAmoBase = 0x30000;
 
-Instr store(uint64_t addr, int size = 3, uint64_t data = 0) {
-  Instr instr;
-  instr.kind = Kind::Store;
-  instr.addr = addr;
-  instr.size = size;
-  instr.data = data;
-  return instr;
-}
-
-Instr load(uint64_t addr, int size = 3) {
-  Instr instr;
-  instr.kind = Kind::Load;
-  instr.addr = addr;
-  instr.size = size;
-  return instr;
-}
-
-Instr fence() {
-  Instr instr;
-  instr.kind = Kind::Fence;
-  return instr;
-}
-
 Instr amo(int op, uint64_t addr, int size, uint64_t operand) {
   Instr instr;
   instr.kind = Kind::Amo;
