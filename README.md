@@ -212,7 +212,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   past half an hour.
 - hsb_mshr accepts every prefetch request and drops one it cannot take
   without telling the sequencer, which then waits up to 63 cycles before it
-  treats the line as dropped and goes through the ordered request.
+  treats the line as dropped and goes through the ordered request. To learn
+  prefetch ids and Nacks, hsb_grp watches the L2 request and response
+  channels itself. The fix belongs in hsb_mshr: a ready that refuses a
+  prefetch it cannot take, and an end-of-prefetch indication to hsb_grp, after
+  which the timer and the channel watching in hsb_grp can go.
 - A copy into lines that no block holds drains well below the owned-line
   rates (see the table): the sequencer caps outstanding prefetches, waits for
   every line of a group before its first lock and looks only one group ahead.
@@ -227,9 +231,8 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - The protocol models stay far below full size (two-way single-set caches,
   two-line groups, two ranks), and a group together with a load miss on one
   block is checked only by a hand run that did not finish.
-- Some code is repeated: the byte-mask and youngest-entry functions in hsb_sb
-  and hsb_sb_search, and instruction builders and test set-up between the
-  top-level test files.
+- Some test set-up code (traffic mixes, firmware steps) is repeated between
+  the top-level test files.
 - Valid outputs are held low in reset both by hsb_top and by some units
   themselves; the two layers agree, and one could be dropped.
 - The TSO checker leaves out of the coherence order a store that became
