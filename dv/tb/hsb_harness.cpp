@@ -79,7 +79,7 @@ void Firmware::sample(Vhsb_top* top, uint64_t cycle) {
   }
   uint32_t data = top->s_apb_prdata;
   bool error = top->s_apb_pslverr;
-  if (error != op.expect_error)
+  if (!op.either && error != op.expect_error)
     harness->fail("core " + std::to_string(id) + ": apb " + (op.write ? "write " : "read ") + hex(op.addr) +
                   (error ? " got PSLVERR" : " completed without PSLVERR"));
   if (op.check && (data & op.mask) != (op.expect & op.mask))

@@ -509,6 +509,8 @@ struct ApbOp {
   uint32_t expect = 0;
   uint32_t mask = 0xffffffffu;
   bool expect_error = false;
+  // either response is accepted, and done sees which one came
+  bool either = false;
   std::function<void(uint32_t, bool)> done;
   std::function<bool(uint32_t)> until;
 };
