@@ -615,6 +615,7 @@ std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
 std::vector<TestCase> reconfig_tests();
+std::vector<TestCase> stress_tests();
 
 // snoop answer ages reported by the bound snoop checker, for snoops that were neither parked nor excused
 struct SnoopAnswerFigure {

@@ -840,5 +840,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : stream_tests()) tests.push_back(test);
   for (TestCase& test : register_tests()) tests.push_back(test);
   for (TestCase& test : reconfig_tests()) tests.push_back(test);
+  for (TestCase& test : stress_tests()) tests.push_back(test);
   return tests;
 }
