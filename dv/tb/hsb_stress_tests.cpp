@@ -122,9 +122,8 @@ struct Stress {
   int min_gap = 500;
   int max_gap = 2500;
   double illegal_rate = 1.0 / 150;
-  int floor_cap = 4;
+  int lowest_cap = 4;
   std::vector<ResetKind> reset_plan;
-  bool check_budget_bounds = false;
 
   // firmware state
   std::array<Expect, kCores> expect;
@@ -719,8 +718,8 @@ void plan_procedure(Harness& h, StressPtr s) {
     }
   int limit = limit_cap(ways, h);
   int cap = limit;
-  if (rng.chance(0.5)) cap = rng.range(std::max(s->floor_cap, limit - 3), limit);
-  if (!any && cap == s->system_cap) cap = cap > s->floor_cap && rng.chance(0.6) ? cap - 1 : limit;
+  if (rng.chance(0.5)) cap = rng.range(std::max(s->lowest_cap, limit - 3), limit);
+  if (!any && cap == s->system_cap) cap = cap > s->lowest_cap && rng.chance(0.6) ? cap - 1 : limit;
 
   auto all_caps = [](int value) {
     Step step;
@@ -1070,14 +1069,12 @@ struct Options {
   double outbound_ready = 0.7;
   bool bounded = true;
   std::vector<ResetKind> resets;
-  int floor_cap = 4;
 };
 
 TestConfig stress(const std::string& name, uint64_t seed, const Options& options) {
   auto s = std::make_shared<Stress>();
   s->stimulus = options.stimulus;
   s->reset_plan = options.resets;
-  s->floor_cap = options.floor_cap;
   s->target_ways.fill(0xff);
   s->target_cap.fill(kMaxRankLog2);
   s->system_ways.fill(0xff);
