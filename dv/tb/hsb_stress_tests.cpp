@@ -1028,7 +1028,13 @@ void every_cycle(Harness& h, StressPtr s) {
 }
 
 std::string figures(Harness& h, StressPtr s) {
-  std::string text = "worst change " + std::to_string(s->worst("")) + " cycles (";
+  std::string text = "worst change " + std::to_string(s->worst("")) + " cycles";
+  for (const ChangeRecord& change : s->changes)
+    if (!change.abandoned && change.done && change.done - change.written == s->worst("")) {
+      text += " (" + who(change.core) + change.kind + " written at cycle " + std::to_string(change.written) + ")";
+      break;
+    }
+  text += " (";
   bool first = true;
   for (const char* kind : {"modulus change", "way disable", "way enable", "repeated write"}) {
     int count = 0;
