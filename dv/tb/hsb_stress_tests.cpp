@@ -1060,7 +1060,13 @@ std::string figures(Harness& h, StressPtr s) {
       overlapping++;
       busy += until - from;
     }
-    text += " (core " + std::to_string(s->visibility_core) + ", committed at cycle " + std::to_string(s->visibility_commit) +
+    std::string line;
+    for (auto it = h.checker.stores.rbegin(); it != h.checker.stores.rend(); ++it)
+      if (it->core == s->visibility_core && it->committed && it->commit_cycle == s->visibility_commit) {
+        line = ", line " + hex(it->word >> 3);
+        break;
+      }
+    text += " (core " + std::to_string(s->visibility_core) + line + ", committed at cycle " + std::to_string(s->visibility_commit) +
             ", " + std::to_string(overlapping) + " changes busy for " + std::to_string(busy) + " of those cycles)";
   }
   uint64_t go_ahead = 0;
