@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
-the rows R1 to R6, and analysis of the design and its protocol models later
-added R7 to R11. Each row gives the failing case, its severity, the fix now
+the rows R1 to R6, and analysis of the design, its protocol models and its random tests
+later added R7 to R12. Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it. Test
 names are those of the testbench (see the verification chapter); a row whose
 cover is not yet in the suite says so.
@@ -239,3 +239,13 @@ cover is not yet in the suite says so.
        is outstanding then.
      - top-level ``opposite_groups``, ``dr2_park_full`` and
        ``dr3_merge_race`` (small build) hung without it
+   * - R12
+     - A line is installed by a fill, written by a group and then evicted or
+       walked while its MSHR still waits to send CompAck, so a WriteBack
+       leaves while that transaction is open.
+     - protocol error
+     - A victim's write-back buffer waits for every MSHR open on its line to
+       close before it sends WriteBack.
+     - top-level ``stress_reconfig_1``, ``_3`` and ``stress_reset_1``
+       (small build), ``stress_reconfig_3`` and ``stress_reset_3`` (large
+       build) failed without it

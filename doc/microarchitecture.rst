@@ -464,7 +464,12 @@ through their write-back buffers.
 A write-back buffer receives a dirty victim, sends WriteBack, waits for the
 go-ahead and sends the two data beats, marked cancelled if a snoop took the
 data in between. A request for a line that sits in a write-back buffer is not
-sent before that write-back ends. The reserved MSHR sends an ordered request
+sent before that write-back ends. In the other direction, a victim can leave
+the L1 while the MSHR that installed it still waits to send CompAck (the line
+was written and then evicted, or walked, in between). Its buffer records the
+MSHRs open on its line when the victim arrives and sends WriteBack only after
+they have closed, which takes no more than the CompAck, so the block never has
+two transactions on one line. The reserved MSHR sends an ordered request
 only while the reserved write-back buffer is free, and keeps that buffer for
 the fill until it has installed, so a lock phase never waits on a write-back
 that waits for another hart's completion.

@@ -157,6 +157,7 @@ module hsb_mshr #(
   // decoded entry state
   wire [                     MSHRS-1:0] entry_free;
   wire [                     MSHRS-1:0] entry_active;
+  wire [                     MSHRS-1:0] entry_open;
   wire [                     MSHRS-1:0] entry_joinable;
   wire [                     MSHRS-1:0] entry_return;
   wire [                     MSHRS-1:0] entry_data_ok;
@@ -339,6 +340,18 @@ module hsb_mshr #(
     end
   end
 
+  // open transactions on the victim line
+  reg     [MSHRS-1:0] victim_open;
+  integer             open_index;
+
+  always @* begin
+    for (open_index = 0; open_index < MSHRS; open_index = open_index + 1) begin
+      victim_open[open_index] = (entry_open[open_index] || (req_load && req_pick_valid
+          && !req_pick_wb && (req_pick_index == open_index[CANDIDATE_BITS-1:0])))
+          && (entry_line[open_index*LINE_BITS+:LINE_BITS] == victim_line);
+    end
+  end
+
   assign m_req_valid  = req_valid_reg;
   assign m_req_opcode = req_opcode_reg;
   assign m_req_id     = req_id_reg;
@@ -488,7 +501,6 @@ module hsb_mshr #(
   assign mshr_snp_ack_valid = ack_valid_reg;
   assign mshr_snp_ack_id = {{(TXN_ID_BITS - MSHR_ID_BITS) {1'b0}}, ack_id_reg};
 
-
   // mshr entries
   hsb_mshr_entries #(
       .MSHRS       (MSHRS),
@@ -565,6 +577,7 @@ module hsb_mshr #(
       .entry_data             (entry_data),
       .entry_free             (entry_free),
       .entry_active           (entry_active),
+      .entry_open             (entry_open),
       .entry_joinable         (entry_joinable),
       .entry_return           (entry_return),
       .entry_data_ok          (entry_data_ok),
@@ -606,6 +619,8 @@ module hsb_mshr #(
       .walk_done_index  (l1_mshr_walk_res_index),
       .walk_done_victim (l1_mshr_walk_res_victim),
       .walk_done_line   (l1_mshr_walk_res_line),
+      .victim_open      (victim_open),
+      .entry_open       (entry_open),
       .req_take_valid   (req_load && req_pick_valid && req_pick_wb),
       .req_take_index   (req_pick_index[WB_IDX_BITS-1:0]),
       .go_valid         (rsp_go),

@@ -85,6 +85,7 @@ module hsb_mshr_entries #(
     // decoded entry state
     output wire [MSHRS-1:0] entry_free,
     output wire [MSHRS-1:0] entry_active,
+    output wire [MSHRS-1:0] entry_open,
     output wire [MSHRS-1:0] entry_joinable,
     output wire [MSHRS-1:0] entry_return,
     output wire [MSHRS-1:0] entry_data_ok,
@@ -153,6 +154,7 @@ module hsb_mshr_entries #(
       wire [WAITERS-1:0] waiters = waiter_valid_reg[i*WAITERS+:WAITERS];
       assign entry_free[i] = state == ST_FREE;
       assign entry_active[i] = (state != ST_FREE) && (state != ST_DROP);
+      assign entry_open[i] = (state != ST_FREE) && (state != ST_REQ) && (state != ST_DROP);
       assign entry_joinable[i] = (state == ST_REQ) || (state == ST_GRANT)
           || ((state == ST_RETURN) && !dataless_reg[i]);
       assign entry_return[i] = ((state == ST_RETURN) || (state == ST_DROP)) && (waiters != 4'b0000);

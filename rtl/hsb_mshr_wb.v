@@ -18,6 +18,8 @@ module hsb_mshr_wb #(
     input  wire [$clog2(WB_BUFFERS)-1:0] walk_done_index,
     input  wire                          walk_done_victim,
     input  wire [                  41:0] walk_done_line,
+    input  wire [             MSHRS-1:0] victim_open,
+    input  wire [             MSHRS-1:0] entry_open,
     input  wire                          req_take_valid,
     input  wire [$clog2(WB_BUFFERS)-1:0] req_take_index,
     input  wire                          go_valid,
@@ -70,6 +72,7 @@ module hsb_mshr_wb #(
   reg     [              WB_BUFFERS-1:0] taken_reg;
   reg     [              WB_BUFFERS-1:0] take_wait_reg;
   reg     [WB_BUFFERS*SNOOP_ID_BITS-1:0] take_id_reg;
+  reg     [        WB_BUFFERS*MSHRS-1:0] wait_mshr_reg;
 
   reg                                    sending_reg;
   reg     [              INDEX_BITS-1:0] sending_index_reg;
@@ -157,7 +160,8 @@ module hsb_mshr_wb #(
       assign buffer_free[k] = state == ST_FREE;
       assign buffer_active[k] = (state == ST_VICTIM) || (state == ST_WAIT_GO) || (state == ST_SEND)
           || (state == ST_DRAIN);
-      assign buffer_request[k] = state == ST_VICTIM;
+      assign buffer_request[k] = (state == ST_VICTIM)
+          && (wait_mshr_reg[k*MSHRS+:MSHRS] == {MSHRS{1'b0}});
       assign buffer_wait_go[k] = state == ST_WAIT_GO;
       assign buffer_line[k*LINE_BITS+:LINE_BITS] = line_reg[k*LINE_BITS+:LINE_BITS];
       assign send_ready[k] = (state == ST_SEND) && data_valid_reg[k]
@@ -169,6 +173,7 @@ module hsb_mshr_wb #(
           data_valid_reg[k] <= 1'b0;
           taken_reg[k] <= 1'b0;
           take_wait_reg[k] <= 1'b0;
+          wait_mshr_reg[k*MSHRS+:MSHRS] <= {MSHRS{1'b0}};
         end else begin
           case (state)
             ST_FREE: begin
@@ -205,6 +210,14 @@ module hsb_mshr_wb #(
               state_reg[k*STATE_BITS+:STATE_BITS] <= ST_FREE;
             end
           endcase
+
+          // A victim can still have its own fill's MSHR open until the completion acknowledgement
+          // leaves, so its WriteBack waits for that MSHR to close to keep one transaction a line.
+          if (done && done_victim) begin
+            wait_mshr_reg[k*MSHRS+:MSHRS] <= victim_open;
+          end else begin
+            wait_mshr_reg[k*MSHRS+:MSHRS] <= wait_mshr_reg[k*MSHRS+:MSHRS] & entry_open;
+          end
 
           // a snoop can take a walk victim in the cycle that the buffer receives its line
           if (done && done_victim) begin

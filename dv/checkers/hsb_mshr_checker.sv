@@ -56,6 +56,7 @@ module hsb_mshr_checker #(
     input logic [               MSHRS*42-1:0] entry_line,
     input logic [             WB_BUFFERS-1:0] wb_free,
     input logic [             WB_BUFFERS-1:0] wb_active,
+    input logic [           WB_BUFFERS*3-1:0] wb_state,
     input logic [          WB_BUFFERS*42-1:0] wb_line,
     input logic                               ret_pick_valid,
     input logic                               ret_stage_valid,
@@ -136,7 +137,10 @@ module hsb_mshr_checker #(
         && (entry_state[i*4+:4] != 4'd8);
     assign line_of[i*42+:42] = entry_line[i*42+:42];
   end
-  assign line_busy[TRACKED-1:MSHRS] = wb_active;
+  // a victim buffer holds no transaction until its request is taken
+  for (genvar b = 0; b < WB_BUFFERS; b++) begin : g_wb_busy
+    assign line_busy[MSHRS+b] = wb_active[b] && (wb_state[b*3+:3] != 3'd2);
+  end
   assign line_of[TRACKED*42-1:MSHRS*42] = wb_line;
 
   for (genvar i = 0; i < TRACKED; i++) begin : g_pair_outer
@@ -377,6 +381,7 @@ bind hsb_mshr hsb_mshr_checker #(
     .entry_line            (entry_line),
     .wb_free               (wb_free),
     .wb_active             (wb_active),
+    .wb_state              (u_wb.state_reg),
     .wb_line               (wb_line),
     .ret_pick_valid        (u_ret.pick_valid),
     .ret_stage_valid       (u_ret.pick_valid_reg),
