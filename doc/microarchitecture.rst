@@ -266,7 +266,8 @@ either the data (reason 0) or reason 7 if the transaction ended without data.
 Two ports that miss on one new line in one cycle share one MSHR.
 
 Ordinary MSHRs serve load misses and prefetches. A prefetch is taken only
-while more than a quarter of the ordinary MSHRs stay free for loads. The last
+if more than a quarter of the ordinary MSHRs stay free for loads after it and
+after the load misses of the same cycle. The last
 MSHR (id ``MSHRS-1``) is reserved for the ordered request of the lock phase
 and for the AMO, and has its own write-back buffer (the last one).
 
@@ -486,38 +487,45 @@ the head group finishes, that group moves into the head bank in the same
 cycle, so the next lock phase needs no take cycle.
 
 Every line of the head item and of the next group is probed once. A probe
-that finds the line outside E and M marks it for a prefetch, and
-ReadUniquePrefetch requests go out on ``grp_mshr_pf_*``, one a cycle, head
-lines first. A line whose prefetch has gone out is pending until its fill is
-taken by the maintenance pipeline (``mshr_l1_fill_*``) or until a Nack
-answers its transaction. The sequencer learns the transaction id from the
-prefetch request on ``m_req`` and matches it against the Nack on ``m_rsp``.
-Probes fill the pipeline cycles in which no lock may issue, head lines before
+that finds the line outside E and M marks it for a prefetch, and the
+sequencer offers one marked line a cycle to ``hsb_mshr`` on
+``grp_mshr_pf_*``, head lines first. A line whose prefetch was taken is
+pending until ``hsb_mshr`` reports the end of that prefetch. Probes fill the pipeline cycles in which no lock may issue, head lines before
 next-group lines, so they never delay a lock. A probe result returns two
 cycles after the pipeline takes the probe, and that fixed distance tells head
 and next-group results apart.
 
-``hsb_mshr`` accepts every prefetch and drops one that would take an MSHR
-kept for loads, or whose line already has a transaction, without telling the
-sender. The sequencer therefore keeps no
-more prefetches pending than the MSHRs accept while no load holds one. A
-pending line that sees no fill and no Nack within a fixed wait after the last
-such event of any pending line is taken as dropped.
+``hsb_mshr`` holds ``mshr_grp_pf_ready`` low for a line that already has a
+transaction or a write-back of the block, and while taking the prefetch would
+break the share of the MSHRs kept for loads (see `Load misses`_). A refused
+line stays marked and is set aside until every other marked line of both
+banks has been offered, so one busy line never holds up the rest and the
+offer is made in every cycle in which a line is marked. The valid can
+therefore drop, or name another line, without a transfer. A head line that
+keeps being refused delays the first lock until it is taken.
+
+Every prefetch that ``hsb_mshr`` takes ends with exactly one of the two
+indications below, each valid for one cycle. Both can come in the same cycle
+for different lines.
 
 .. list-table::
    :header-rows: 1
 
-   * - quantity
-     - large
-     - small
-   * - pending prefetches, at most (``MSHRS-1 - (MSHRS+3)/4``)
-     - 11
-     - 5
-   * - wait before a pending prefetch is taken as dropped
-     - 63 cycles
-     - 63 cycles
+   * - signals
+     - meaning
+   * - ``mshr_grp_pf_fill_valid``, ``mshr_grp_pf_fill_line``
+     - the data grant of the prefetch enters the maintenance pipeline in this
+       cycle (the fill handshake on ``mshr_l1_fill_*``), and the line arrives
+       in E
+   * - ``mshr_grp_pf_nack_valid``, ``mshr_grp_pf_nack_line``
+     - the prefetch was Nacked in this cycle and ended without data
 
-A prefetch that was Nacked or dropped is not sent again. The one exception is a
+The sequencer acts on an end one cycle later, when every probe that entered
+the pipeline before the fill has reported. The end clears the pending and
+marked state of its line in both banks, and the line is not offered in that
+cycle, because the MSHR of a Nacked prefetch is already free to take it.
+
+A prefetch that was Nacked is not sent again. The one exception is a
 failed lock: the item's lines that are neither locked nor pending are then
 probed again and prefetched if they are still not owned.
 

@@ -5,8 +5,6 @@ module hsb_grp #(
     parameter L1_SETS     = 128,
     parameter L1_WAYS     = 8,
     parameter GROUP_LINES = 16,
-    parameter MSHRS       = 16,
-    parameter TXN_ID_BITS = 6,
     parameter EPOCH_BITS  = 2,
     parameter BULK_PORTS  = 4
 ) (
@@ -75,6 +73,10 @@ module hsb_grp #(
     output wire                           grp_mshr_pf_valid,
     output wire [                   41:0] grp_mshr_pf_line,
     input  wire                           mshr_grp_pf_ready,
+    input  wire                           mshr_grp_pf_fill_valid,
+    input  wire [                   41:0] mshr_grp_pf_fill_line,
+    input  wire                           mshr_grp_pf_nack_valid,
+    input  wire [                   41:0] mshr_grp_pf_nack_line,
     output wire                           grp_mshr_ord_valid,
     output wire [                   41:0] grp_mshr_ord_line,
     output wire                           grp_mshr_ord_upgrade,
@@ -86,17 +88,6 @@ module hsb_grp #(
     input wire        mshr_l1_fill_valid,
     input wire [41:0] mshr_l1_fill_line,
     input wire        l1_mshr_fill_ready,
-
-    // prefetch requests and their nacks on the l2 channels
-    input wire                   m_req_valid,
-    input wire                   m_req_ready,
-    input wire [            2:0] m_req_opcode,
-    input wire [TXN_ID_BITS-1:0] m_req_id,
-    input wire [           41:0] m_req_line,
-    input wire                   m_rsp_valid,
-    input wire                   m_rsp_ready,
-    input wire [            1:0] m_rsp_opcode,
-    input wire [TXN_ID_BITS-1:0] m_rsp_id,
 
     input wire snp_park_empty,
 
@@ -123,20 +114,8 @@ module hsb_grp #(
   localparam TAG_BITS = 8;
   localparam BANK_SLOTS = 2 * GROUP_LINES;
   localparam BANK_BITS = SLOT_BITS + 1;
-  localparam PENDING_BITS = $clog2(BANK_SLOTS + 1);
   localparam [GROUP_LINES-1:0] NO_SLOTS = 0;
   localparam [GROUP_LINES-1:0] ONE_SLOT = 1;
-
-  // prefetches in flight stop where hsb_mshr would refuse the next one, so that
-  // none is dropped for want of an mshr while loads leave the mshrs alone
-  localparam ORDINARY = MSHRS - 1;
-  localparam PREFETCH_MOST = ORDINARY - (ORDINARY + 4) / 4;
-  localparam [PENDING_BITS-1:0] PREFETCH_LIMIT = PREFETCH_MOST[PENDING_BITS-1:0];
-
-  // a prefetch that sees no fill or nack this long after the last one of any
-  // line is taken as dropped, and its line is then locked without waiting
-  localparam WAIT_BITS = 6;
-  localparam [WAIT_BITS-1:0] WAIT_LAST = {WAIT_BITS{1'b1}};
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_RUN = 3'd1;
@@ -192,21 +171,16 @@ module hsb_grp #(
   reg [1:0] flight_next_reg;
   reg [SLOT_BITS-1:0] flight_slot_reg;
 
-  // fill, prefetch request and nack seen one cycle late, and the prefetch wait
+  // fills and prefetch ends seen one cycle late
   reg fill_seen_reg;
   reg [LINE_BITS-1:0] fill_line_reg;
-  reg request_seen_reg;
-  reg [LINE_BITS-1:0] request_line_reg;
-  reg [TXN_ID_BITS-1:0] request_id_reg;
-  reg nack_seen_reg;
-  reg [TXN_ID_BITS-1:0] nack_id_reg;
-  reg [WAIT_BITS-1:0] wait_reg;
+  reg end_fill_reg;
+  reg [LINE_BITS-1:0] end_fill_line_reg;
+  reg end_nack_reg;
+  reg [LINE_BITS-1:0] end_nack_line_reg;
 
-  // transaction of each prefetch in flight
-  reg [TXN_ID_BITS-1:0] txn_reg[0:GROUP_LINES-1];
-  reg [GROUP_LINES-1:0] txn_known_reg;
-  reg [TXN_ID_BITS-1:0] next_txn_reg[0:GROUP_LINES-1];
-  reg [GROUP_LINES-1:0] next_txn_known_reg;
+  // prefetch offers refused in the current round
+  reg [BANK_SLOTS-1:0] refused_reg;
 
   // request to the maintenance pipeline
   reg req_valid_reg;
@@ -315,28 +289,47 @@ module hsb_grp #(
   assign grp_sb_merge_index = entry_of(head_reg, {1'b0, merge_slot});
   assign grp_sb_merge_data  = l1_rdata;
 
-  // lowest probe slots, and the lowest prefetch slot over both banks, head first
-  wire [BANK_SLOTS-1:0] prefetch_want = {next_prefetch_reg, state_run ? prefetch_reg : NO_SLOTS};
+  // a fill of an item line, and the end of a prefetch of one
+  wire [GROUP_LINES-1:0] fill_match;
+  wire [GROUP_LINES-1:0] next_fill_match;
+  wire [GROUP_LINES-1:0] arrived;
+  wire [GROUP_LINES-1:0] next_arrived;
+
+  generate
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_fill
+      assign fill_match[s] = fill_seen_reg && line_reg[s] == fill_line_reg;
+      assign next_fill_match[s] = fill_seen_reg && next_line_reg[s] == fill_line_reg;
+      assign arrived[s] = (end_fill_reg && line_reg[s] == end_fill_line_reg) ||
+          (end_nack_reg && line_reg[s] == end_nack_line_reg);
+      assign next_arrived[s] = (end_fill_reg && next_line_reg[s] == end_fill_line_reg) ||
+          (end_nack_reg && next_line_reg[s] == end_nack_line_reg);
+    end
+  endgenerate
+
+  // lowest probe slots, and the prefetch offer over both banks, head first
+  // A refused offer is set aside until every other wanted line has been offered,
+  // so that a busy line does not hold up the rest. A line whose prefetch has just
+  // ended is not offered, because a nacked entry frees at once and would take it.
+  wire [BANK_SLOTS-1:0] prefetch_want = {
+    next_prefetch_reg & ~next_arrived, state_run ? prefetch_reg & ~arrived : NO_SLOTS
+  };
+  wire [BANK_SLOTS-1:0] prefetch_fresh = prefetch_want & ~refused_reg;
+  wire prefetch_round_over = prefetch_fresh == 0;
+  wire [BANK_SLOTS-1:0] prefetch_offer = prefetch_round_over ? prefetch_want : prefetch_fresh;
   reg [SLOT_BITS-1:0] probe_slot;
   reg [SLOT_BITS-1:0] next_probe_slot;
   reg [BANK_BITS-1:0] prefetch_pick;
-  reg [PENDING_BITS-1:0] pending_count;
 
   always @* begin
     probe_slot = 0;
     next_probe_slot = 0;
     prefetch_pick = 0;
-    pending_count = 0;
     for (i = GROUP_LINES - 1; i >= 0; i = i - 1) begin
       if (probe_reg[i]) probe_slot = i[SLOT_BITS-1:0];
       if (next_probe_reg[i]) next_probe_slot = i[SLOT_BITS-1:0];
     end
     for (i = BANK_SLOTS - 1; i >= 0; i = i - 1) begin
-      if (prefetch_want[i]) prefetch_pick = i[BANK_BITS-1:0];
-    end
-    for (i = 0; i < GROUP_LINES; i = i + 1) begin
-      pending_count = pending_count + {{(PENDING_BITS - 1) {1'b0}}, pending_reg[i]} +
-          {{(PENDING_BITS - 1) {1'b0}}, next_pending_reg[i]};
+      if (prefetch_offer[i]) prefetch_pick = i[BANK_BITS-1:0];
     end
   end
 
@@ -397,10 +390,11 @@ module hsb_grp #(
       req_slot_mask : NO_SLOTS;
   wire [GROUP_LINES-1:0] ord_slot_mask = ord_wait_reg ? ONE_SLOT << ord_slot_reg : NO_SLOTS;
 
-  // prefetch sent this cycle, by bank
+  // prefetch sent or refused this cycle, by bank
   wire prefetch_send = grp_mshr_pf_valid && mshr_grp_pf_ready;
-  wire [BANK_SLOTS-1:0] prefetch_sent = prefetch_send ?
-      {{(BANK_SLOTS - 1) {1'b0}}, 1'b1} << prefetch_pick : {BANK_SLOTS{1'b0}};
+  wire prefetch_refuse = grp_mshr_pf_valid && !mshr_grp_pf_ready;
+  wire [BANK_SLOTS-1:0] prefetch_picked = {{(BANK_SLOTS - 1) {1'b0}}, 1'b1} << prefetch_pick;
+  wire [BANK_SLOTS-1:0] prefetch_sent = prefetch_send ? prefetch_picked : {BANK_SLOTS{1'b0}};
 
   // probe results, by bank
   wire result_next = flight_next_reg[1];
@@ -408,34 +402,6 @@ module hsb_grp #(
       result_slot & member : NO_SLOTS;
   wire [GROUP_LINES-1:0] next_not_owned = (result_not_owned && result_next) ?
       result_slot & next_member : NO_SLOTS;
-
-  // a fill or a nack of the item lines ends their prefetches
-  wire [GROUP_LINES-1:0] fill_match;
-  wire [GROUP_LINES-1:0] next_fill_match;
-  wire [GROUP_LINES-1:0] request_match;
-  wire [GROUP_LINES-1:0] next_request_match;
-  wire [GROUP_LINES-1:0] nack_match;
-  wire [GROUP_LINES-1:0] next_nack_match;
-
-  generate
-    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_fill
-      assign fill_match[s] = fill_seen_reg && line_reg[s] == fill_line_reg;
-      assign next_fill_match[s] = fill_seen_reg && next_line_reg[s] == fill_line_reg;
-      assign request_match[s] = request_seen_reg && pending_reg[s] &&
-          line_reg[s] == request_line_reg;
-      assign next_request_match[s] = request_seen_reg && next_pending_reg[s] &&
-          next_line_reg[s] == request_line_reg;
-      assign nack_match[s] = nack_seen_reg && txn_known_reg[s] && txn_reg[s] == nack_id_reg;
-      assign next_nack_match[s] = nack_seen_reg && next_txn_known_reg[s] &&
-          next_txn_reg[s] == nack_id_reg;
-    end
-  endgenerate
-
-  wire [GROUP_LINES-1:0] arrived = fill_match | nack_match;
-  wire [GROUP_LINES-1:0] next_arrived = next_fill_match | next_nack_match;
-
-  wire wait_over = wait_reg == WAIT_LAST;
-  wire [GROUP_LINES-1:0] wait_clear = wait_over ? {GROUP_LINES{1'b1}} : NO_SLOTS;
 
   // lines already on their way are not probed again after a failed lock
   wire req_probe = req_valid_reg && !req_next_reg && req_op_reg == `HSB_GOP_PROBE;
@@ -453,11 +419,9 @@ module hsb_grp #(
   wire [GROUP_LINES-1:0] next_probe_load = load_next_probe ? ONE_SLOT << next_probe_slot : NO_SLOTS;
   wire [GROUP_LINES-1:0] next_probe_new = next_probe_reg & ~next_probe_load;
   wire [GROUP_LINES-1:0] next_prefetch_new = (next_prefetch_reg | next_not_owned) &
-      ~prefetch_sent[BANK_SLOTS-1:GROUP_LINES] & ~next_fill_match;
+      ~prefetch_sent[BANK_SLOTS-1:GROUP_LINES] & ~next_fill_match & ~next_arrived;
   wire [GROUP_LINES-1:0] next_pending_new = (next_pending_reg |
-      prefetch_sent[BANK_SLOTS-1:GROUP_LINES]) & ~next_arrived & ~wait_clear;
-  wire [GROUP_LINES-1:0] next_txn_known_new = (next_txn_known_reg | next_request_match) &
-      ~prefetch_sent[BANK_SLOTS-1:GROUP_LINES];
+      prefetch_sent[BANK_SLOTS-1:GROUP_LINES]) & ~next_arrived;
 
   assign grp_l1_valid = req_valid_reg && !lock_withdraw && !rst;
   assign grp_l1_op = req_op_reg;
@@ -466,7 +430,7 @@ module hsb_grp #(
   assign grp_l1_need_data = req_need_reg;
   assign grp_l1_pass = req_pass_reg;
 
-  assign grp_mshr_pf_valid = |prefetch_want && pending_count < PREFETCH_LIMIT && !rst;
+  assign grp_mshr_pf_valid = |prefetch_want && !rst;
   assign grp_mshr_pf_line = prefetch_pick[SLOT_BITS] ? next_line_reg[prefetch_pick[SLOT_BITS-1:0]] :
       line_reg[prefetch_pick[SLOT_BITS-1:0]];
 
@@ -616,12 +580,10 @@ module hsb_grp #(
         probe_reg    <= next_probe_new;
         prefetch_reg <= next_prefetch_new;
         pending_reg  <= next_pending_new;
-        txn_known_reg <= next_txn_known_new;
       end else begin
         probe_reg    <= (!rst && take_lines) ? fetch_member : NO_SLOTS;
         prefetch_reg <= NO_SLOTS;
         pending_reg  <= NO_SLOTS;
-        txn_known_reg <= NO_SLOTS;
       end
     end else begin
       locked_reg <= locked_reg | result_held;
@@ -637,56 +599,49 @@ module hsb_grp #(
       if (!state_run) prefetch_reg <= 0;
       else
         prefetch_reg <= (prefetch_reg | not_owned) & ~prefetch_sent[GROUP_LINES-1:0] &
-            ~prefetch_stop & ~fill_match;
-      pending_reg   <= (pending_reg | prefetch_sent[GROUP_LINES-1:0]) & ~arrived & ~wait_clear;
-      txn_known_reg <= (txn_known_reg | request_match) & ~prefetch_sent[GROUP_LINES-1:0];
+            ~prefetch_stop & ~fill_match & ~arrived;
+      pending_reg <= (pending_reg | prefetch_sent[GROUP_LINES-1:0]) & ~arrived;
     end
   end
 
   // next-group bank
   always @(posedge clk) begin
     if (rst || write_last) begin
-      next_valid_reg     <= 1'b0;
-      next_probe_reg     <= NO_SLOTS;
-      next_prefetch_reg  <= NO_SLOTS;
-      next_pending_reg   <= NO_SLOTS;
-      next_txn_known_reg <= NO_SLOTS;
+      next_valid_reg    <= 1'b0;
+      next_probe_reg    <= NO_SLOTS;
+      next_prefetch_reg <= NO_SLOTS;
+      next_pending_reg  <= NO_SLOTS;
     end else if (next_fetch) begin
-      next_valid_reg     <= 1'b1;
-      next_probe_reg     <= fetch_member;
-      next_prefetch_reg  <= NO_SLOTS;
-      next_pending_reg   <= NO_SLOTS;
-      next_txn_known_reg <= NO_SLOTS;
+      next_valid_reg    <= 1'b1;
+      next_probe_reg    <= fetch_member;
+      next_prefetch_reg <= NO_SLOTS;
+      next_pending_reg  <= NO_SLOTS;
     end else begin
-      next_probe_reg     <= next_probe_new;
-      next_prefetch_reg  <= next_prefetch_new;
-      next_pending_reg   <= next_pending_new;
-      next_txn_known_reg <= next_txn_known_new;
+      next_probe_reg    <= next_probe_new;
+      next_prefetch_reg <= next_prefetch_new;
+      next_pending_reg  <= next_pending_new;
     end
   end
 
-  // transaction ids of the prefetches, moved to the head with the next group
+  // refused offers, forgotten when the banks change
   always @(posedge clk) begin
-    for (i = 0; i < GROUP_LINES; i = i + 1) begin
-      if (promote) txn_reg[i] <= next_request_match[i] ? request_id_reg : next_txn_reg[i];
-      else if (request_match[i]) txn_reg[i] <= request_id_reg;
-      if (next_request_match[i]) next_txn_reg[i] <= request_id_reg;
-    end
+    if (rst || start || write_last || next_fetch) refused_reg <= {BANK_SLOTS{1'b0}};
+    else if (prefetch_round_over)
+      refused_reg <= prefetch_refuse ? prefetch_picked : {BANK_SLOTS{1'b0}};
+    else if (prefetch_refuse) refused_reg <= refused_reg | prefetch_picked;
   end
 
-  // probe flight, fill sighting and prefetch wait
-  // a fill is matched a cycle after the pipeline took it, by which time every
-  // probe that missed it has reported, and its mshr still refuses a prefetch
-  wire pending_any = pending_reg != 0 || next_pending_reg != 0;
-  wire pending_event = prefetch_send || |(arrived & pending_reg) ||
-      |(next_arrived & next_pending_reg);
-
+  // probe flight, fill sighting and prefetch ends
+  // fills and ends are matched a cycle after the pipeline took the fill, by which
+  // time every probe that missed it has reported, and its mshr still refuses a
+  // prefetch of the line
   always @(posedge clk) begin
     if (rst) begin
       flight_valid_reg <= 2'b00;
       flight_next_reg  <= 2'b00;
       fill_seen_reg    <= 1'b0;
-      wait_reg         <= 0;
+      end_fill_reg     <= 1'b0;
+      end_nack_reg     <= 1'b0;
     end else begin
       flight_valid_reg[0] <= probe_accept && !(write_last && !req_next_reg);
       flight_valid_reg[1] <= flight_valid_reg[0] && !(write_last && !flight_next_reg[0]);
@@ -694,16 +649,12 @@ module hsb_grp #(
       flight_next_reg[1] <= flight_next_reg[0] && !write_last;
       flight_slot_reg <= req_slot_reg;
       fill_seen_reg <= mshr_l1_fill_valid && l1_mshr_fill_ready;
-      request_seen_reg    <= m_req_valid && m_req_ready &&
-          m_req_opcode == `HSB_REQ_READ_UNIQUE_PREFETCH;
-      nack_seen_reg <= m_rsp_valid && m_rsp_ready && m_rsp_opcode == `HSB_RSP_NACK;
-      if (!pending_any || pending_event || wait_over) wait_reg <= 0;
-      else wait_reg <= wait_reg + {{(WAIT_BITS - 1) {1'b0}}, 1'b1};
+      end_fill_reg <= mshr_grp_pf_fill_valid;
+      end_nack_reg <= mshr_grp_pf_nack_valid;
     end
-    fill_line_reg    <= mshr_l1_fill_line;
-    request_line_reg <= m_req_line;
-    request_id_reg   <= m_req_id;
-    nack_id_reg      <= m_rsp_id;
+    fill_line_reg     <= mshr_l1_fill_line;
+    end_fill_line_reg <= mshr_grp_pf_fill_line;
+    end_nack_line_reg <= mshr_grp_pf_nack_line;
   end
 
   // pipeline request

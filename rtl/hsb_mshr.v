@@ -31,6 +31,10 @@ module hsb_mshr #(
     input  wire                           grp_mshr_pf_valid,
     input  wire [                   41:0] grp_mshr_pf_line,
     output wire                           mshr_grp_pf_ready,
+    output wire                           mshr_grp_pf_fill_valid,
+    output wire [                   41:0] mshr_grp_pf_fill_line,
+    output wire                           mshr_grp_pf_nack_valid,
+    output wire [                   41:0] mshr_grp_pf_nack_line,
     input  wire                           grp_mshr_ord_valid,
     input  wire [                   41:0] grp_mshr_ord_line,
     input  wire                           grp_mshr_ord_upgrade,
@@ -232,6 +236,7 @@ module hsb_mshr #(
   wire [ WAITER_BITS-1:0] join1_slot;
   wire                    new1;
   wire [MSHR_ID_BITS-1:0] new1_index;
+  wire                    pf_ready;
   wire                    pf_alloc;
   wire [MSHR_ID_BITS-1:0] pf_index;
   wire                    ord_ready;
@@ -273,6 +278,7 @@ module hsb_mshr #(
       .join1_slot      (join1_slot),
       .new1            (new1),
       .new1_index      (new1_index),
+      .pf_ready        (pf_ready),
       .pf_alloc        (pf_alloc),
       .pf_index        (pf_index),
       .ord_ready       (ord_ready)
@@ -286,7 +292,7 @@ module hsb_mshr #(
     end
   endgenerate
 
-  assign mshr_grp_pf_ready = !rst;
+  assign mshr_grp_pf_ready = pf_ready;
   assign ord_alloc = grp_mshr_ord_valid && ord_ready;
   assign mshr_grp_ord_ready = ord_ready;
 
@@ -455,6 +461,13 @@ module hsb_mshr #(
   assign mshr_l1_fill_wb_valid = entry_wb_held[fill_id_reg];
   assign mshr_l1_fill_wb_index = entry_wb_index[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
   assign mshr_l1_fill_data = entry_data[fill_id_reg*512+:512];
+
+  // end of each prefetch, with data at the fill handshake or without it at the nack
+  assign mshr_grp_pf_fill_valid = fill_valid_reg && l1_mshr_fill_ready
+      && (entry_kind[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_READ_UNIQUE_PREFETCH);
+  assign mshr_grp_pf_fill_line = mshr_l1_fill_line;
+  assign mshr_grp_pf_nack_valid = rsp_nack;
+  assign mshr_grp_pf_nack_line = entry_line[rsp_mshr*LINE_BITS+:LINE_BITS];
 
   // completion acknowledgements
   reg                     ack_valid_reg;

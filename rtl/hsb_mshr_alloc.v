@@ -34,6 +34,7 @@ module hsb_mshr_alloc #(
     output wire [              1:0] join1_slot,
     output wire                     new1,
     output wire [$clog2(MSHRS)-1:0] new1_index,
+    output wire                     pf_ready,
     output wire                     pf_alloc,
     output wire [$clog2(MSHRS)-1:0] pf_index,
     output wire                     ord_ready
@@ -185,7 +186,8 @@ module hsb_mshr_alloc #(
   wire [1:0] loads_after = loads_new + 2'd1;
   wire [MSHR_ID_BITS+2:0] pf_left = {free_count, 2'b00};
   wire [MSHR_ID_BITS+2:0] pf_need = PF_FLOOR + {{(MSHR_ID_BITS - 1) {1'b0}}, loads_after, 2'b00};
-  assign pf_alloc = pf_valid && !rst && !pf_busy && (pf_left > pf_need);
+  assign pf_ready = !rst && !pf_busy && (pf_left > pf_need);
+  assign pf_alloc = pf_valid && pf_ready;
   assign pf_index = last_mshr(free_ordinary);
 
   // ordered requests

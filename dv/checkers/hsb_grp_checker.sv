@@ -48,6 +48,10 @@ module hsb_grp_checker #(
     input logic                                  grp_mshr_pf_valid,
     input logic [                          41:0] grp_mshr_pf_line,
     input logic                                  mshr_grp_pf_ready,
+    input logic                                  mshr_grp_pf_fill_valid,
+    input logic [                          41:0] mshr_grp_pf_fill_line,
+    input logic                                  mshr_grp_pf_nack_valid,
+    input logic [                          41:0] mshr_grp_pf_nack_line,
     input logic                                  grp_mshr_ord_valid,
     input logic [                          41:0] grp_mshr_ord_line,
     input logic                                  grp_mshr_ord_upgrade,
@@ -103,7 +107,7 @@ module hsb_grp_checker #(
   wire ord_accept = grp_mshr_ord_valid && mshr_grp_ord_ready;
 
   // fills taken a cycle ago, whose decision stage comes after a lock result of now
-  logic        fill_taken;
+  logic fill_taken;
   logic [41:0] fill_taken_line;
 
   always_ff @(posedge clk) begin
@@ -123,19 +127,19 @@ module hsb_grp_checker #(
 
   // lock requests since the last unlock, less those squashed
   logic [GROUP_LINES-1:0] active;
-  logic [  RANK_BITS-1:0] active_rank   [GROUP_LINES];
-  logic [           41:0] active_line   [GROUP_LINES];
+  logic [RANK_BITS-1:0] active_rank[GROUP_LINES];
+  logic [41:0] active_line[GROUP_LINES];
   logic [GROUP_LINES-1:0] held;
-  logic [   WAY_BITS-1:0] held_way      [GROUP_LINES];
-  logic                   phase_started;
-  logic                   wait_install;
-  logic [  SLOT_BITS-1:0] fail_slot;
-  logic                   fail_pass;
-  logic                   fail_upgrade;
-  logic [   WAY_BITS-1:0] fail_way;
-  logic [ COUNT_BITS-1:0] written;
-  logic                   ord_pending;
-  logic                   ord_filled;
+  logic [WAY_BITS-1:0] held_way[GROUP_LINES];
+  logic phase_started;
+  logic wait_install;
+  logic [SLOT_BITS-1:0] fail_slot;
+  logic fail_pass;
+  logic fail_upgrade;
+  logic [WAY_BITS-1:0] fail_way;
+  logic [COUNT_BITS-1:0] written;
+  logic ord_pending;
+  logic ord_filled;
 
   wire fill_of_failed = fill_taken && fill_taken_line == active_line[fail_slot];
 
@@ -368,6 +372,20 @@ module hsb_grp_checker #(
       sb_grp_next_head, sb_grp_next_count, grp_mshr_pf_line
   )));
 
+  // a line whose prefetch ended is not offered again in the next cycle, when a
+  // nacked entry is already free to take it
+  a_prefetch_fill_end :
+  assert property (@(posedge clk) disable iff (rst)
+      mshr_grp_pf_fill_valid |=> !(grp_mshr_pf_valid && grp_mshr_pf_line == $past(
+      mshr_grp_pf_fill_line
+  )));
+
+  a_prefetch_nack_end :
+  assert property (@(posedge clk) disable iff (rst)
+      mshr_grp_pf_nack_valid |=> !(grp_mshr_pf_valid && grp_mshr_pf_line == $past(
+      mshr_grp_pf_nack_line
+  )));
+
   a_probe_line :
   assert property (@(posedge clk) disable iff (rst)
       grp_l1_valid && grp_l1_op == `HSB_GOP_PROBE |-> sb_grp_valid &&
@@ -429,57 +447,61 @@ bind hsb_grp hsb_grp_checker #(
     .EPOCH_BITS (EPOCH_BITS),
     .BULK_PORTS (BULK_PORTS)
 ) u_checker (
-    .clk                 (clk),
-    .rst                 (rst),
-    .cfg_rank_bits       (cfg_rank_bits),
-    .cfg_epoch           (cfg_epoch),
-    .cfg_lock_hold       (cfg_lock_hold),
-    .sb_grp_valid        (sb_grp_valid),
-    .sb_grp_kind         (sb_grp_kind),
-    .sb_grp_head         (sb_grp_head),
-    .sb_grp_count        (sb_grp_count),
-    .sb_grp_epoch        (sb_grp_epoch),
-    .sb_grp_next_valid   (sb_grp_next_valid),
-    .sb_grp_next_head    (sb_grp_next_head),
-    .sb_grp_next_count   (sb_grp_next_count),
-    .sb_grp_amo_offset   (sb_grp_amo_offset),
-    .sb_grp_amo_size     (sb_grp_amo_size),
-    .sb_entry_line       (sb_entry_line),
-    .sb_entry_full       (sb_entry_full),
-    .grp_sb_merge_valid  (grp_sb_merge_valid),
-    .grp_sb_merge_data   (grp_sb_merge_data),
-    .grp_sb_done         (grp_sb_done),
-    .grp_l1_valid        (grp_l1_valid),
-    .grp_l1_op           (grp_l1_op),
-    .grp_l1_line         (grp_l1_line),
-    .grp_l1_slot         (grp_l1_slot),
-    .grp_l1_need_data    (grp_l1_need_data),
-    .grp_l1_pass         (grp_l1_pass),
-    .l1_grp_ready        (l1_grp_ready),
-    .l1_grp_res_valid    (l1_grp_res_valid),
-    .l1_grp_res_code     (l1_grp_res_code),
-    .l1_grp_res_slot     (l1_grp_res_slot),
-    .l1_grp_res_way      (l1_grp_res_way),
-    .grp_l1_bw_valid     (grp_l1_bw_valid),
-    .grp_l1_bw_set       (grp_l1_bw_set),
-    .grp_l1_bw_way       (grp_l1_bw_way),
-    .grp_l1_bw_data      (grp_l1_bw_data),
-    .l1_grp_bw_grant     (l1_grp_bw_grant),
-    .grp_l1_unlock       (grp_l1_unlock),
-    .grp_mshr_pf_valid   (grp_mshr_pf_valid),
-    .grp_mshr_pf_line    (grp_mshr_pf_line),
-    .mshr_grp_pf_ready   (mshr_grp_pf_ready),
-    .grp_mshr_ord_valid  (grp_mshr_ord_valid),
-    .grp_mshr_ord_line   (grp_mshr_ord_line),
-    .grp_mshr_ord_upgrade(grp_mshr_ord_upgrade),
-    .grp_mshr_ord_way    (grp_mshr_ord_way),
-    .grp_mshr_ord_slot   (grp_mshr_ord_slot),
-    .mshr_grp_ord_ready  (mshr_grp_ord_ready),
-    .mshr_l1_fill_valid  (mshr_l1_fill_valid),
-    .mshr_l1_fill_line   (mshr_l1_fill_line),
-    .l1_mshr_fill_ready  (l1_mshr_fill_ready),
-    .snp_park_empty      (snp_park_empty),
-    .s_fence_done        (s_fence_done),
-    .s_amo_resp_valid    (s_amo_resp_valid),
-    .s_amo_resp_data     (s_amo_resp_data)
+    .clk                   (clk),
+    .rst                   (rst),
+    .cfg_rank_bits         (cfg_rank_bits),
+    .cfg_epoch             (cfg_epoch),
+    .cfg_lock_hold         (cfg_lock_hold),
+    .sb_grp_valid          (sb_grp_valid),
+    .sb_grp_kind           (sb_grp_kind),
+    .sb_grp_head           (sb_grp_head),
+    .sb_grp_count          (sb_grp_count),
+    .sb_grp_epoch          (sb_grp_epoch),
+    .sb_grp_next_valid     (sb_grp_next_valid),
+    .sb_grp_next_head      (sb_grp_next_head),
+    .sb_grp_next_count     (sb_grp_next_count),
+    .sb_grp_amo_offset     (sb_grp_amo_offset),
+    .sb_grp_amo_size       (sb_grp_amo_size),
+    .sb_entry_line         (sb_entry_line),
+    .sb_entry_full         (sb_entry_full),
+    .grp_sb_merge_valid    (grp_sb_merge_valid),
+    .grp_sb_merge_data     (grp_sb_merge_data),
+    .grp_sb_done           (grp_sb_done),
+    .grp_l1_valid          (grp_l1_valid),
+    .grp_l1_op             (grp_l1_op),
+    .grp_l1_line           (grp_l1_line),
+    .grp_l1_slot           (grp_l1_slot),
+    .grp_l1_need_data      (grp_l1_need_data),
+    .grp_l1_pass           (grp_l1_pass),
+    .l1_grp_ready          (l1_grp_ready),
+    .l1_grp_res_valid      (l1_grp_res_valid),
+    .l1_grp_res_code       (l1_grp_res_code),
+    .l1_grp_res_slot       (l1_grp_res_slot),
+    .l1_grp_res_way        (l1_grp_res_way),
+    .grp_l1_bw_valid       (grp_l1_bw_valid),
+    .grp_l1_bw_set         (grp_l1_bw_set),
+    .grp_l1_bw_way         (grp_l1_bw_way),
+    .grp_l1_bw_data        (grp_l1_bw_data),
+    .l1_grp_bw_grant       (l1_grp_bw_grant),
+    .grp_l1_unlock         (grp_l1_unlock),
+    .grp_mshr_pf_valid     (grp_mshr_pf_valid),
+    .grp_mshr_pf_line      (grp_mshr_pf_line),
+    .mshr_grp_pf_ready     (mshr_grp_pf_ready),
+    .mshr_grp_pf_fill_valid(mshr_grp_pf_fill_valid),
+    .mshr_grp_pf_fill_line (mshr_grp_pf_fill_line),
+    .mshr_grp_pf_nack_valid(mshr_grp_pf_nack_valid),
+    .mshr_grp_pf_nack_line (mshr_grp_pf_nack_line),
+    .grp_mshr_ord_valid    (grp_mshr_ord_valid),
+    .grp_mshr_ord_line     (grp_mshr_ord_line),
+    .grp_mshr_ord_upgrade  (grp_mshr_ord_upgrade),
+    .grp_mshr_ord_way      (grp_mshr_ord_way),
+    .grp_mshr_ord_slot     (grp_mshr_ord_slot),
+    .mshr_grp_ord_ready    (mshr_grp_ord_ready),
+    .mshr_l1_fill_valid    (mshr_l1_fill_valid),
+    .mshr_l1_fill_line     (mshr_l1_fill_line),
+    .l1_mshr_fill_ready    (l1_mshr_fill_ready),
+    .snp_park_empty        (snp_park_empty),
+    .s_fence_done          (s_fence_done),
+    .s_amo_resp_valid      (s_amo_resp_valid),
+    .s_amo_resp_data       (s_amo_resp_data)
 );

@@ -19,6 +19,16 @@ module hsb_mshr_checker #(
     input logic                               s_mret_valid,
     input logic [           LOAD_ID_BITS-1:0] s_mret_id,
     input logic [                        2:0] s_mret_reason,
+    input logic                               grp_mshr_pf_valid,
+    input logic [                       41:0] grp_mshr_pf_line,
+    input logic                               mshr_grp_pf_ready,
+    input logic                               mshr_grp_pf_fill_valid,
+    input logic [                       41:0] mshr_grp_pf_fill_line,
+    input logic                               mshr_grp_pf_nack_valid,
+    input logic [                       41:0] mshr_grp_pf_nack_line,
+    input logic [          $clog2(MSHRS)-1:0] pf_index,
+    input logic [          $clog2(MSHRS)-1:0] nack_index,
+    input logic [                        1:0] loads_new,
     input logic                               m_req_valid,
     input logic                               m_req_ready,
     input logic [                        2:0] m_req_opcode,
@@ -181,6 +191,57 @@ module hsb_mshr_checker #(
   assert property (m_req_valid && m_req_ready && (32'(m_req_id) == ORDERED)
       |-> !wb_active[WB_RESERVED] && !wb_free[WB_RESERVED]);
 
+  // prefetches: refused while their line is busy or the loads' share of the
+  // ordinary entries would be touched, and every accepted one ends exactly once
+  logic [MSHRS-1:0] pf_open;
+  logic [MSHRS-1:0] pf_line_open;
+  logic [WB_BUFFERS-1:0] pf_line_wb;
+  int free_ordinary;
+  wire pf_accept = grp_mshr_pf_valid && mshr_grp_pf_ready;
+  wire fill_taken = mshr_l1_fill_valid && l1_mshr_fill_ready;
+
+  always_comb begin
+    free_ordinary = 0;
+    for (int i = 0; i < ORDERED; i++) if (entry_state[i*4+:4] == ST_FREE) free_ordinary++;
+    for (int i = 0; i < MSHRS; i++)
+    pf_line_open[i] = entry_open[i] && (entry_line[i*42+:42] == grp_mshr_pf_line);
+    for (int b = 0; b < WB_BUFFERS; b++)
+    pf_line_wb[b] = wb_active[b] && (wb_line[b*42+:42] == grp_mshr_pf_line);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pf_open <= '0;
+    end else begin
+      for (int i = 0; i < MSHRS; i++) begin
+        if ((mshr_grp_pf_fill_valid && 32'(mshr_l1_fill_id) == i)
+            || (mshr_grp_pf_nack_valid && 32'(nack_index) == i))
+          pf_open[i] <= 1'b0;
+      end
+      if (pf_accept) pf_open[pf_index] <= 1'b1;
+    end
+  end
+
+  a_pf_line_free :
+  assert property (pf_accept |-> pf_line_open == '0 && pf_line_wb == '0);
+  a_pf_loads_share :
+  assert property (pf_accept |-> 4 * (free_ordinary - 32'(loads_new) - 1) > ORDERED);
+  a_pf_entry_free :
+  assert property (pf_accept |-> entry_state[pf_index*4+:4] == ST_FREE && 32'(pf_index) != ORDERED);
+  a_pf_fill_end :
+  assert property (mshr_grp_pf_fill_valid |-> fill_taken && pf_open[mshr_l1_fill_id]
+      && mshr_grp_pf_fill_line == mshr_l1_fill_line);
+  a_pf_fill_each :
+  assert property (fill_taken && pf_open[mshr_l1_fill_id] |-> mshr_grp_pf_fill_valid);
+  a_pf_nack_end :
+  assert property (mshr_grp_pf_nack_valid |-> pf_open[nack_index]
+      && mshr_grp_pf_nack_line == entry_line[nack_index*42+:42]);
+  for (genvar i = 0; i < MSHRS; i++) begin : g_pf_end
+    a_pf_ends :
+    assert property (pf_open[i] |-> entry_state[i*4+:4] != ST_FREE)
+    else $error("MSHR %0d freed without the end of its prefetch", i);
+  end
+
   // write-back data only after the go-ahead
   logic [WB_BUFFERS-1:0] go_seen;
   logic [WB_BUFFERS-1:0] wb_sent;
@@ -340,6 +401,16 @@ bind hsb_mshr hsb_mshr_checker #(
     .s_mret_valid          (s_mret_valid),
     .s_mret_id             (s_mret_id),
     .s_mret_reason         (s_mret_reason),
+    .grp_mshr_pf_valid     (grp_mshr_pf_valid),
+    .grp_mshr_pf_line      (grp_mshr_pf_line),
+    .mshr_grp_pf_ready     (mshr_grp_pf_ready),
+    .mshr_grp_pf_fill_valid(mshr_grp_pf_fill_valid),
+    .mshr_grp_pf_fill_line (mshr_grp_pf_fill_line),
+    .mshr_grp_pf_nack_valid(mshr_grp_pf_nack_valid),
+    .mshr_grp_pf_nack_line (mshr_grp_pf_nack_line),
+    .pf_index              (pf_index),
+    .nack_index            (rsp_mshr),
+    .loads_new             (u_alloc.loads_new),
     .m_req_valid           (m_req_valid),
     .m_req_ready           (m_req_ready),
     .m_req_opcode          (m_req_opcode),

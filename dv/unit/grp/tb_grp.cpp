@@ -170,7 +170,6 @@ struct Settings {
   bool amo_corners = false;
   double change = 0.0;
   double raise = 0.0;
-  double drop = 0.0;
   double foreign_fill = 0.05;
   double min_prefetched = 0.0;
   double regain = 0.0;
@@ -282,15 +281,10 @@ class Bench {
   bool head_seen_ = false;
   std::map<uint64_t, Result> results_;
   std::map<uint64_t, ReadData> read_data_;
-  // prefetches as mshr transactions: request, then a fill or a nack
-  struct Prefetch {
-    int pool;
-    int id;
-  };
-  std::deque<Prefetch> requests_;
-  std::multimap<uint64_t, Prefetch> prefetches_;
-  std::deque<int> nacks_;
-  int next_id_ = 0;
+  // prefetches as mshr transactions by pool line, each ended by a fill or a nack
+  std::multimap<uint64_t, int> prefetches_;
+  std::deque<uint64_t> nacks_;
+  bool prefetch_busy(uint64_t line) const;
   bool squash_ = false;
   int squash_pass_ = 0;
   bool ordered_busy_ = false;
@@ -329,12 +323,16 @@ class Bench {
 
   // prefetches and fills
   uint64_t serial_ = 0;
-  std::deque<uint64_t> fills_;
+  struct Fill {
+    uint64_t line;
+    bool prefetch;
+  };
+  std::deque<Fill> fills_;
   int stat_prefetch_head_ = 0;
   int stat_prefetch_next_ = 0;
   int stat_prefetch_held_ = 0;
   int stat_nacks_ = 0;
-  int stat_drops_ = 0;
+  int stat_refusals_ = 0;
   int stat_locked_first_ = 0;
   int stat_arrived_ = 0;
 
@@ -357,13 +355,22 @@ void Bench::error(const std::string& text) {
 }
 
 // line pool with a fixed way per line, at most L1_WAYS lines a set
+bool Bench::prefetch_busy(uint64_t line) const {
+  for (const auto& entry : prefetches_)
+    if (pool_[entry.second].line == line) return true;
+  for (const Fill& fill : fills_)
+    if (fill.prefetch && fill.line == line) return true;
+  for (uint64_t nack : nacks_)
+    if (nack == line) return true;
+  return false;
+}
+
 void Bench::reset_models() {
   epoch_ = 0;
   hold_ = false;
   results_.clear();
   read_data_.clear();
   prefetches_.clear();
-  requests_.clear();
   nacks_.clear();
   fills_.clear();
   squash_ = false;
@@ -537,7 +544,7 @@ void Bench::start_fill() {
   line.state = ST_E;
   line.locked = true;
   line.ordered = false;
-  fills_.push_front(line.line);
+  fills_.push_front(Fill{line.line, false});
   slot.held = true;
   slot.lock_data = line.data;
   slot.lock_data_valid = true;
@@ -588,14 +595,14 @@ void Bench::drive() {
   if (!in_reset_) {
     background();
     for (auto it = prefetches_.begin(); it != prefetches_.end() && it->first <= cycle_;) {
-      PoolLine& line = pool_[it->second.pool];
+      PoolLine& line = pool_[it->second];
       if (!line.locked && !line.ordered && chance() >= settings_.nack) {
         if (line.state != ST_E) line.owned_since = cycle_;
         line.state = ST_E;
-        fills_.push_back(line.line);
+        fills_.push_back(Fill{line.line, true});
         stat_arrived_++;
       } else {
-        nacks_.push_back(it->second.id);
+        nacks_.push_back(line.line);
         stat_nacks_++;
       }
       it = prefetches_.erase(it);
@@ -611,28 +618,34 @@ void Bench::drive() {
       if (cycle_ == regain_fill_at_ && regain_kind_ != 0 && !line.locked) {
         if (regain_kind_ == 1 && line.state != ST_E) line.owned_since = cycle_;
         line.state = regain_kind_ == 1 ? ST_E : ST_S;
-        fills_.push_back(line.line);
+        fills_.push_back(Fill{line.line, false});
         stat_regained_++;
       }
       if (cycle_ >= regain_free_at_) regain_busy_ = false;
     }
   }
 
-  // one fill a cycle into the pipeline, sometimes of a line outside the pool
+  // one fill a cycle into the pipeline, sometimes of a line outside the pool; the
+  // fill of a prefetch ends it
   top_->mshr_l1_fill_valid = 0;
   top_->l1_mshr_fill_ready = !in_reset_ && chance() < 0.9;
   top_->mshr_l1_fill_line = random_() & ((1ull << 42) - 1);
+  top_->mshr_grp_pf_fill_valid = 0;
+  top_->mshr_grp_pf_fill_line = random_() & ((1ull << 42) - 1);
   if (!in_reset_ && !fills_.empty()) {
+    const uint64_t fill_line = fills_.front().line;
     top_->mshr_l1_fill_valid = 1;
     top_->l1_mshr_fill_ready = 1;
-    top_->mshr_l1_fill_line = fills_.front();
+    top_->mshr_l1_fill_line = fill_line;
+    top_->mshr_grp_pf_fill_valid = fills_.front().prefetch;
+    top_->mshr_grp_pf_fill_line = fill_line;
     for (auto& line : pool_)
-      if (line.line == fills_.front()) line.owned_since = cycle_;
+      if (line.line == fill_line) line.owned_since = cycle_;
     // a fill behind a failed lock makes its ordered request stale
     if (!items_.empty() && items_.front().kind != ITEM_FENCE)
       for (int s = 0; s < items_.front().count; s++) {
         const PoolLine& line = pool_line(items_.front(), s);
-        if (line.line == fills_.front() && slots_[s].fail_code >= 0 && !slots_[s].held &&
+        if (line.line == fill_line && slots_[s].fail_code >= 0 && !slots_[s].held &&
             !(ordered_busy_ && ordered_slot_ == s) && cycle_ + 1 >= slots_[s].fail_cycle && !slots_[s].filled) {
           slots_[s].filled = true;
           stat_withdrawn_++;
@@ -643,36 +656,13 @@ void Bench::drive() {
     top_->mshr_l1_fill_valid = 1;
   }
 
-  // l2 requests and dataless responses, with other traffic between the prefetches
-  top_->m_req_valid = 0;
-  top_->m_req_ready = !in_reset_ && chance() < 0.8;
-  top_->m_req_opcode = below(3);
-  top_->m_req_id = below(64);
-  top_->m_req_line = pool_[below(int(pool_.size()))].line;
-  if (!in_reset_ && !requests_.empty()) {
-    const Prefetch request = requests_.front();
-    requests_.pop_front();
-    top_->m_req_valid = 1;
-    top_->m_req_ready = 1;
-    top_->m_req_opcode = 3;
-    top_->m_req_id = request.id;
-    top_->m_req_line = pool_[request.pool].line;
-    prefetches_.emplace(cycle_ + 1 + below(settings_.prefetch_delay), request);
-  } else if (!in_reset_ && chance() < 0.05) {
-    top_->m_req_valid = 1;
-  }
-  top_->m_rsp_valid = 0;
-  top_->m_rsp_ready = !in_reset_ && chance() < 0.8;
-  top_->m_rsp_opcode = chance() < 0.5 ? 0 : 2;
-  top_->m_rsp_id = below(64);
+  // prefetches that end without data, one a cycle
+  top_->mshr_grp_pf_nack_valid = 0;
+  top_->mshr_grp_pf_nack_line = pool_[below(int(pool_.size()))].line;
   if (!in_reset_ && !nacks_.empty()) {
-    top_->m_rsp_valid = 1;
-    top_->m_rsp_ready = 1;
-    top_->m_rsp_opcode = 1;
-    top_->m_rsp_id = nacks_.front();
+    top_->mshr_grp_pf_nack_valid = 1;
+    top_->mshr_grp_pf_nack_line = nacks_.front();
     nacks_.pop_front();
-  } else if (!in_reset_ && chance() < 0.05) {
-    top_->m_rsp_valid = 1;
   }
 
   // sb head item and entries
@@ -737,13 +727,18 @@ void Bench::drive() {
   }
 
   // mshr and parking buffer
-  top_->mshr_grp_pf_ready = !in_reset_ && chance() < settings_.prefetch_ready;
+  const bool prefetch_open = chance() < settings_.prefetch_ready;
+  top_->mshr_grp_pf_ready = 0;
   top_->mshr_grp_ord_ready = !in_reset_ && !ordered_busy_ && !regain_busy_ && chance() < settings_.ordered_ready;
   park_empty_ = chance() < settings_.park_empty;
   top_->snp_park_empty = park_empty_;
 
   top_->clk = 0;
   top_->l1_grp_bw_grant = 0;
+  top_->eval();
+
+  // like hsb_mshr, refuse a prefetch of a line that has one in flight
+  top_->mshr_grp_pf_ready = !in_reset_ && prefetch_open && !prefetch_busy(top_->grp_mshr_pf_line);
   top_->eval();
 
   // same-cycle answers: sb reads and bank grants, lower port first on a pair
@@ -864,6 +859,7 @@ void Bench::observe() {
                    top_->grp_l1_pass);
 
   // prefetch
+  if (top_->grp_mshr_pf_valid && !top_->mshr_grp_pf_ready) stat_refusals_++;
   if (top_->grp_mshr_pf_valid && top_->mshr_grp_pf_ready) {
     // the head item or the next sealed group, which may hold the same line; a
     // line is prefetched once for each item until a failed lock, and never once
@@ -898,10 +894,7 @@ void Bench::observe() {
       item.prefetch_generation[found] = item.fails;
       (owner == 0 ? stat_prefetch_head_ : stat_prefetch_next_)++;
       if (hold_ && item.epoch == epoch_) stat_prefetch_held_++;
-      if (chance() < settings_.drop)
-        stat_drops_++;
-      else
-        requests_.push_back(Prefetch{item.pool_index[found], next_id_++ % 15});
+      prefetches_.emplace(cycle_ + 2 + below(settings_.prefetch_delay), item.pool_index[found]);
     }
   }
 
@@ -1042,7 +1035,7 @@ bool Bench::run(const Settings& settings) {
   stat_locks_ = stat_fails_ = stat_squashes_ = stat_lines_ = stat_resets_ = 0;
   stat_changes_ = stat_held_items_ = stat_hold_on_lock_ = 0;
   stat_prefetch_head_ = stat_prefetch_next_ = stat_prefetch_held_ = 0;
-  stat_nacks_ = stat_drops_ = stat_locked_first_ = stat_arrived_ = 0;
+  stat_nacks_ = stat_refusals_ = stat_locked_first_ = stat_arrived_ = 0;
   stat_withdrawn_ = stat_redo_ = stat_redo_locked_ = stat_regained_ = stat_fill_fails_ = 0;
   epoch_ = 0;
   hold_ = false;
@@ -1158,9 +1151,10 @@ bool Bench::run(const Settings& settings) {
               pass ? "PASS" : "FAIL", settings.name.c_str(), SB_ENTRIES, GROUP_LINES, completed_, stat_lines_,
               stat_locks_, stat_fails_, stat_squashes_, stat_resets_, (unsigned long long)(cycle_ - start),
               assertion_errors ? " (assertion failures)" : "");
-  std::printf("     %-22s prefetches %d head, %d next, %d nacked, %d dropped, %d arrived; %d lines locked after "
-              "their prefetch\n",
-              "", stat_prefetch_head_, stat_prefetch_next_, stat_nacks_, stat_drops_, stat_arrived_, stat_locked_first_);
+  std::printf("     %-22s prefetches %d head, %d next, %d nacked, %d arrived, %d offers refused; %d lines locked "
+              "after their prefetch\n",
+              "", stat_prefetch_head_, stat_prefetch_next_, stat_nacks_, stat_arrived_, stat_refusals_,
+              stat_locked_first_);
   std::printf("     %-22s %d ordered requests behind a fill of their line, %d upgrades sent as ReadUnique, "
               "%d requests for a line owned again, %d lines regained, %d locked fills failed\n",
               "", stat_withdrawn_, stat_redo_, stat_redo_locked_, stat_regained_, stat_fill_fails_);
@@ -1313,8 +1307,7 @@ int main(int argc, char** argv) {
   nacked.seed = 23;
   nacked.owned = 0.0;
   nacked.nack = 1.0;
-  nacked.drop = 0.3;
-  nacked.prefetch_ready = 1.0;
+  nacked.prefetch_ready = 0.7;
   nacked.items = 300;
   tests.push_back(nacked);
 

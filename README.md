@@ -210,16 +210,10 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   its test (`lock_failed` in the maintenance pipeline) and needs a new one.
   That run took about 20 minutes on a shared machine, which would take CI
   past half an hour.
-- hsb_mshr accepts every prefetch request and drops one it cannot take
-  without telling the sequencer, which then waits up to 63 cycles before it
-  treats the line as dropped and goes through the ordered request. To learn
-  prefetch ids and Nacks, hsb_grp watches the L2 request and response
-  channels itself. The fix belongs in hsb_mshr: a ready that refuses a
-  prefetch it cannot take, and an end-of-prefetch indication to hsb_grp, after
-  which the timer and the channel watching in hsb_grp can go.
 - A copy into lines that no block holds drains well below the owned-line
-  rates (see the table): the sequencer caps outstanding prefetches, waits for
-  every line of a group before its first lock and looks only one group ahead.
+  rates (see the table): prefetches leave a quarter of the ordinary MSHRs to
+  loads, and the sequencer waits for every line of a group before its first
+  lock and looks only one group ahead.
   In a test with two lines that every core shares and snoops at a high rate,
   a store took up to about 9,000 cycles to become visible; no test measures
   store-to-visibility time.
