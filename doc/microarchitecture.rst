@@ -64,6 +64,22 @@ mask and no reset of the contents. A read and a write never share a cycle.
 The model is a plain array; the synthesis mapping to platform macros is done
 behind this wrapper.
 
+Reset
+-----
+
+Every unit takes the one synchronous reset ``rst`` and clears its control
+state in the cycle in which it is high. The valid and ready outputs of the
+core and L2 ports are held low during reset in ``hsb_top`` alone, where each
+is the unit's output gated with ``rst``. The units drive these ports without
+a reset term, so a unit testbench sees them ungated in reset. A transfer that
+a unit takes on its side of the gate in a reset cycle has no lasting effect,
+because the control state that it would change is cleared in the same cycle.
+Signals between units keep the reset terms that their function needs (for
+example ``grp_mshr_ord_valid`` and ``grp_l1_unlock``). The APB slave is the
+one exception: ``hsb_cfg`` completes no access while ``rst`` is high, because
+the same term keeps a write from acting, and ``hsb_top`` passes
+``s_apb_pready`` through unchanged.
+
 Configuration signals
 ---------------------
 

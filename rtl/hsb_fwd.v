@@ -104,7 +104,7 @@ module hsb_fwd #(
   endfunction
 
   // loads are never stalled; conflicts replay instead
-  assign s_load_ready = {P{~rst}};
+  assign s_load_ready = {P{1'b1}};
 
   wire amo_elsewhere = sb_fwd_amo_pending | grp_amo_busy;
   wire [P-1:0] seal_request;

@@ -506,7 +506,7 @@ module hsb_grp #(
   assign grp_sb_done = (write_last || state_fence) && !rst;
   assign grp_l1_unlock = write_last && !rst;
   assign grp_ev_group = grp_l1_unlock;
-  assign s_fence_done = state_fence && !rst;
+  assign s_fence_done = state_fence;
   assign s_amo_resp_valid = grp_l1_unlock && kind_amo;
   assign s_amo_resp_data = amo_old_value;
   assign grp_amo_busy = kind_amo && state_busy;

@@ -381,8 +381,8 @@ module hsb_mshr #(
     end
   end
 
-  assign m_rsp_ready  = !rst;
-  assign m_rdat_ready = !rst;
+  assign m_rsp_ready  = 1'b1;
+  assign m_rdat_ready = 1'b1;
   assign mshr_err     = err_reg;
 
   // miss returns, one waiter a cycle

@@ -86,7 +86,7 @@ module hsb_snp #(
   reg     [  LIMIT_BITS-1:0] outstanding_reg;
   wire                       accept;
 
-  assign m_snp_ready = !rst && !(&accept_history_reg) && !mshr_snp_obq_high &&
+  assign m_snp_ready = !(&accept_history_reg) && !mshr_snp_obq_high &&
       queue_count_reg != QUEUE_DEPTH && outstanding_reg < SNOOP_LIMIT;
   assign accept = m_snp_valid && m_snp_ready;
 
@@ -320,7 +320,7 @@ module hsb_snp #(
   assign rsp_pop = !rst && !ack_select && m_srsp_ready;
   assign snp_mshr_ack_ready = !rst && ack_select && m_srsp_ready;
 
-  assign m_srsp_valid = !rst && (ack_select ? mshr_snp_ack_valid : 1'b1);
+  assign m_srsp_valid = ack_select ? mshr_snp_ack_valid : 1'b1;
   assign m_srsp_opcode = ack_select ? `HSB_SRSP_COMP_ACK : rsp_opcode_reg[rsp_head_reg];
   assign m_srsp_id = ack_select ? ack_id : rsp_id_reg[rsp_head_reg];
   assign m_srsp_state = ack_select ? `HSB_FINAL_I : rsp_state_reg[rsp_head_reg];
@@ -352,7 +352,7 @@ module hsb_snp #(
     end
   end
 
-  assign s_notice_valid = !rst && notice_valid_reg;
+  assign s_notice_valid = notice_valid_reg;
   assign s_notice_line = notice_line_reg;
   assign snp_ev_park = ev_park_reg;
   assign snp_ev_nack = ev_nack_reg;

@@ -129,7 +129,7 @@ module hsb_sq #(
 
   wire [          Q-1:0] occupancy = tail_reg - head_reg;
 
-  assign s_alloc_ready = ~rst & (occupancy <= ALLOC_LIMIT[Q-1:0]);
+  assign s_alloc_ready = occupancy <= ALLOC_LIMIT[Q-1:0];
   assign s_alloc_index = tail_reg;
 
   // lane counts

@@ -337,7 +337,12 @@ module hsb_top #(
   wire                              mshr_err;
   wire                              snp_err;
 
-  // valid outputs are held low during reset
+  // valid and ready outputs of the block, held low during reset here only
+  wire                              sq_alloc_ready;
+  wire [                     P-1:0] fwd_load_ready;
+  wire                              mshr_rsp_ready;
+  wire                              mshr_rdat_ready;
+  wire                              snp_snoop_ready;
   wire [                     P-1:0] fwd_load_resp_valid;
   wire                              mshr_mret_valid;
   wire                              snp_notice_valid;
@@ -347,6 +352,11 @@ module hsb_top #(
   wire                              snp_srsp_valid;
   wire                              mshr_wdat_valid;
 
+  assign s_alloc_ready = sq_alloc_ready & ~rst;
+  assign s_load_ready = fwd_load_ready & {P{~rst}};
+  assign m_rsp_ready = mshr_rsp_ready & ~rst;
+  assign m_rdat_ready = mshr_rdat_ready & ~rst;
+  assign m_snp_ready = snp_snoop_ready & ~rst;
   assign s_load_resp_valid = fwd_load_resp_valid & {P{~rst}};
   assign s_mret_valid = mshr_mret_valid & ~rst;
   assign s_notice_valid = snp_notice_valid & ~rst;
@@ -413,7 +423,7 @@ module hsb_top #(
       .s_alloc_valid      (s_alloc_valid),
       .s_alloc_kind       (s_alloc_kind),
       .s_alloc_amo_op     (s_alloc_amo_op),
-      .s_alloc_ready      (s_alloc_ready),
+      .s_alloc_ready      (sq_alloc_ready),
       .s_alloc_index      (s_alloc_index),
       .s_sta_valid        (s_sta_valid),
       .s_sta_index        (s_sta_index),
@@ -588,7 +598,7 @@ module hsb_top #(
       .clk                (clk),
       .rst                (rst),
       .s_load_valid       (s_load_valid),
-      .s_load_ready       (s_load_ready),
+      .s_load_ready       (fwd_load_ready),
       .s_load_id          (s_load_id),
       .s_load_addr        (s_load_addr),
       .s_load_size        (s_load_size),
@@ -816,11 +826,11 @@ module hsb_top #(
       .m_req_id                     (m_req_id),
       .m_req_line                   (m_req_line),
       .m_rsp_valid                  (m_rsp_valid),
-      .m_rsp_ready                  (m_rsp_ready),
+      .m_rsp_ready                  (mshr_rsp_ready),
       .m_rsp_opcode                 (m_rsp_opcode),
       .m_rsp_id                     (m_rsp_id),
       .m_rdat_valid                 (m_rdat_valid),
-      .m_rdat_ready                 (m_rdat_ready),
+      .m_rdat_ready                 (mshr_rdat_ready),
       .m_rdat_id                    (m_rdat_id),
       .m_rdat_state                 (m_rdat_state),
       .m_rdat_last                  (m_rdat_last),
@@ -843,7 +853,7 @@ module hsb_top #(
       .clk               (clk),
       .rst               (rst),
       .m_snp_valid       (m_snp_valid),
-      .m_snp_ready       (m_snp_ready),
+      .m_snp_ready       (snp_snoop_ready),
       .m_snp_opcode      (m_snp_opcode),
       .m_snp_id          (m_snp_id),
       .m_snp_line        (m_snp_line),

@@ -113,9 +113,6 @@ module hsb_fwd_checker #(
     end
   end
 
-  assert property (rst |-> s_load_ready == '0)
-  else $error("s_load_ready high in reset");
-
   generate
     genvar port;
     for (port = 0; port < P; port = port + 1) begin : g_port

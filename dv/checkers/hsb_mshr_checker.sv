@@ -135,9 +135,6 @@ module hsb_mshr_checker #(
       mshr_snp_ack_id
   ));
 
-  a_reset_not_ready :
-  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_rsp_ready && !m_rdat_ready);
-
   // one transaction per line
   logic [TRACKED-1:0] line_busy;
   logic [TRACKED*42-1:0] line_of;

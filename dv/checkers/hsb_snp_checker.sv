@@ -66,9 +66,8 @@ module hsb_snp_checker #(
   assert property (@(posedge clk) disable iff (rst) mshr_snp_obq_high |-> !m_snp_ready)
   else $error("hsb_snp: snoop ready while the outbound queue is high");
 
-  assert property (@(posedge clk)
-      rst |-> !m_snp_ready && !m_srsp_valid && !snp_l1_valid && !s_notice_valid &&
-      !snp_mshr_ack_ready)
+  // the ports of the block are held low in reset by hsb_top
+  assert property (@(posedge clk) rst |-> !snp_l1_valid && !snp_mshr_ack_ready)
   else $error("hsb_snp: handshake active in reset");
 
   // parking buffer and response fifo bounds

@@ -287,9 +287,6 @@ module hsb_sq_checker #(
   )))
   else $error("committed entries differ from the commit pointer");
 
-  assert property (rst |-> !s_alloc_ready)
-  else $error("s_alloc_ready high in reset");
-
   // forwarding search against the shadow, one cycle later
   generate
     genvar port;

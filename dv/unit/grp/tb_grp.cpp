@@ -844,9 +844,11 @@ void Bench::handle_request(int op, uint64_t line_address, int slot, bool need, i
 }
 
 void Bench::observe() {
+  // s_fence_done is a port of the block, which hsb_top alone holds low in reset;
+  // the top-level harness checks it there
   if (in_reset_) {
     if (top_->grp_l1_valid || top_->grp_mshr_pf_valid || top_->grp_mshr_ord_valid ||
-        top_->grp_l1_bw_valid || top_->grp_sb_done || top_->grp_l1_unlock || top_->s_fence_done ||
+        top_->grp_l1_bw_valid || top_->grp_sb_done || top_->grp_l1_unlock ||
         top_->s_amo_resp_valid || top_->grp_sb_merge_valid || top_->grp_ev_group)
       error("valid output during reset");
     return;

@@ -227,8 +227,6 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   block is checked only by a hand run that did not finish.
 - Some test set-up code (traffic mixes, firmware steps) is repeated between
   the top-level test files.
-- Valid outputs are held low in reset both by hsb_top and by some units
-  themselves; the two layers agree, and one could be dropped.
 - The TSO checker leaves out of the coherence order a store that became
   visible inside its own block and was then lost with the dirty line in a
   reset, so loads of such bytes after a reset are checked less strictly.
