@@ -537,10 +537,10 @@ more than four cycles in a row.
 
 Both builds ran every reconfiguration test with the change sequence, the way
 walk and the ownership prefetches of this release. All pass except
-``reconfig_time_2`` in the large build, where a way disable on core 2 took
-2,136 cycles. It is listed in the known-failure list. The worst passing
-figures in the large build are 1,566 and 1,892 cycles (``reconfig_time_1``
-and ``_3``), and in the small build 978 cycles. The largest snoop answer age
+``reconfig_time_2`` in the large build, where a way disable on core 3 took
+2,072 cycles. It is listed in the known-failure list. The worst passing
+figures in the large build are 1,282 and 1,240 cycles (``reconfig_time_1``
+and ``_3``), and in the small build 1,076 cycles. The largest snoop answer age
 that the snoop checker reported over these runs was 8 cycles.
 
 Running
@@ -608,13 +608,13 @@ sent the CompAck that the other's go-aheads waited for. With the current rule
 it passes on both builds, with all seven ordinary buffers of both blocks busy
 and 777 (large) and 539 (small) go-aheads held back.
 
-``copy_stream_cold`` passes on both builds: 3,905 of the 4,000 destination
-lines (large) and 3,736 (small) were first installed by ReadUniquePrefetch
+``copy_stream_cold`` passes on both builds: 3,987 of the 4,000 destination
+lines (large) and 3,963 (small) were first installed by ReadUniquePrefetch
 and the rest by ordered ReadUnique.
 
 ``fill_line_present`` reaches a data grant to a line that the block still
-holds 53 times in the large build (17 ordered ReadUnique, 36
-ReadUniquePrefetch) and 63 times in the small one (23 and 40). Every log
+holds 65 times in the large build (12 ordered ReadUnique, 53
+ReadUniquePrefetch) and 51 times in the small one (12 and 39). Every log
 gives the same count for its own test.
 
 Measured figures
@@ -649,8 +649,8 @@ cores.
      - 0.500
    * - ``copy_stream_cold``
      - none
-     - 0.574
-     - 0.297
+     - 0.872
+     - 0.520
    * - ``write_count_groups``
      - at least 8 stores a write
      - 31.7

@@ -120,9 +120,9 @@ requirements of the block.
 | committed stores a cycle, each store to a different line | none | 0.615 | 0.500 |
 | stores per data-array line write, four-line stream, group mode, reset drain timer and watermark | at least 8 | 31.7 | 16.0 |
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
-| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.574 | 0.297 |
-| lines of that copy first owned through ReadUniquePrefetch | none | 3,905 of 4,000 | 3,736 of 4,000 |
-| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, worst over the reconfiguration tests | at most 2,000 | 3,326 (miss) | 1,950 |
+| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.872 | 0.520 |
+| lines of that copy first owned through ReadUniquePrefetch | none | 3,987 of 4,000 | 3,963 of 4,000 |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, worst over the reconfiguration tests | at most 2,000 | 2,166 (miss) | 1,076 |
 | largest answer time of a snoop to an unlocked line, cycles, over every top-level test | at most 12 | 8 | 8 |
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
@@ -181,13 +181,12 @@ Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
 - The 2,000-cycle change target is missed on the large build. In
-  `reconfig_time_2` (a known failure) a way disable on one hart took 2,136
+  `reconfig_time_2` (a known failure) a way disable on one hart took 2,072
   cycles from the write to done, with every line of the way dirty, snoops at
   the highest accepted rate and the outbound channels ready 70 percent of the
-  time. `dr9_walk_snoops` and `firmware_way_disable`, which time their changes
-  but do not check the limit, saw a way enable take 3,326 and 2,026 cycles and
-  a way disable 2,136 cycles, most of it spent draining the old-epoch groups
-  under heavy snoop traffic. The walk uses the seven ordinary write-back
+  time. `dr9_walk_snoops`, which times its changes but does not check the
+  limit, saw a way enable take 2,166 cycles and a way disable 2,024 cycles,
+  most of it spent draining the old-epoch groups under heavy snoop traffic. The walk uses the seven ordinary write-back
   buffers, and each write-back holds its buffer for about 50 cycles at a
   40-cycle go-ahead. The figures move by several hundred cycles with small
   timing changes; no fix has been tried yet.
