@@ -248,6 +248,10 @@ module hsb_top #(
   wire                              grp_mshr_pf_valid;
   wire [             LINE_BITS-1:0] grp_mshr_pf_line;
   wire                              mshr_grp_pf_ready;
+  wire                              mshr_grp_pf_fill_valid;
+  wire [             LINE_BITS-1:0] mshr_grp_pf_fill_line;
+  wire                              mshr_grp_pf_nack_valid;
+  wire [             LINE_BITS-1:0] mshr_grp_pf_nack_line;
   wire                              grp_mshr_ord_valid;
   wire [             LINE_BITS-1:0] grp_mshr_ord_line;
   wire                              grp_mshr_ord_upgrade;
@@ -333,7 +337,12 @@ module hsb_top #(
   wire                              mshr_err;
   wire                              snp_err;
 
-  // valid outputs are held low during reset
+  // valid and ready outputs of the block, held low during reset here only
+  wire                              sq_alloc_ready;
+  wire [                     P-1:0] fwd_load_ready;
+  wire                              mshr_rsp_ready;
+  wire                              mshr_rdat_ready;
+  wire                              snp_snoop_ready;
   wire [                     P-1:0] fwd_load_resp_valid;
   wire                              mshr_mret_valid;
   wire                              snp_notice_valid;
@@ -343,6 +352,11 @@ module hsb_top #(
   wire                              snp_srsp_valid;
   wire                              mshr_wdat_valid;
 
+  assign s_alloc_ready = sq_alloc_ready & ~rst;
+  assign s_load_ready = fwd_load_ready & {P{~rst}};
+  assign m_rsp_ready = mshr_rsp_ready & ~rst;
+  assign m_rdat_ready = mshr_rdat_ready & ~rst;
+  assign m_snp_ready = snp_snoop_ready & ~rst;
   assign s_load_resp_valid = fwd_load_resp_valid & {P{~rst}};
   assign s_mret_valid = mshr_mret_valid & ~rst;
   assign s_notice_valid = snp_notice_valid & ~rst;
@@ -409,7 +423,7 @@ module hsb_top #(
       .s_alloc_valid      (s_alloc_valid),
       .s_alloc_kind       (s_alloc_kind),
       .s_alloc_amo_op     (s_alloc_amo_op),
-      .s_alloc_ready      (s_alloc_ready),
+      .s_alloc_ready      (sq_alloc_ready),
       .s_alloc_index      (s_alloc_index),
       .s_sta_valid        (s_sta_valid),
       .s_sta_index        (s_sta_index),
@@ -500,85 +514,78 @@ module hsb_top #(
       .L1_SETS    (L1_SETS),
       .L1_WAYS    (L1_WAYS),
       .GROUP_LINES(GROUP_LINES),
-      .MSHRS      (MSHRS),
-      .TXN_ID_BITS(TXN_ID_BITS),
       .EPOCH_BITS (EPOCH_BITS),
       .BULK_PORTS (BULK_PORTS)
   ) u_grp (
-      .clk                 (clk),
-      .rst                 (rst),
-      .cfg_rank_bits       (cfg_rank_bits),
-      .cfg_epoch           (cfg_epoch),
-      .cfg_lock_hold       (cfg_lock_hold),
-      .sb_grp_valid        (sb_grp_valid),
-      .sb_grp_kind         (sb_grp_kind),
-      .sb_grp_head         (sb_grp_head),
-      .sb_grp_count        (sb_grp_count),
-      .sb_grp_epoch        (sb_grp_epoch),
-      .sb_grp_next_valid   (sb_grp_next_valid),
-      .sb_grp_next_head    (sb_grp_next_head),
-      .sb_grp_next_count   (sb_grp_next_count),
-      .sb_grp_amo_op       (sb_grp_amo_op),
-      .sb_grp_amo_offset   (sb_grp_amo_offset),
-      .sb_grp_amo_size     (sb_grp_amo_size),
-      .sb_grp_amo_operand  (sb_grp_amo_operand),
-      .sb_entry_line       (sb_entry_line),
-      .sb_entry_full       (sb_entry_full),
-      .grp_sb_merge_valid  (grp_sb_merge_valid),
-      .grp_sb_merge_index  (grp_sb_merge_index),
-      .grp_sb_merge_data   (grp_sb_merge_data),
-      .grp_sb_read_index   (grp_sb_read_index),
-      .sb_grp_read_data    (sb_grp_read_data),
-      .grp_sb_done         (grp_sb_done),
-      .grp_l1_valid        (grp_l1_valid),
-      .grp_l1_op           (grp_l1_op),
-      .grp_l1_line         (grp_l1_line),
-      .grp_l1_slot         (grp_l1_slot),
-      .grp_l1_need_data    (grp_l1_need_data),
-      .grp_l1_pass         (grp_l1_pass),
-      .l1_grp_ready        (l1_grp_ready),
-      .l1_grp_res_valid    (l1_grp_res_valid),
-      .l1_grp_res_code     (l1_grp_res_code),
-      .l1_grp_res_slot     (l1_grp_res_slot),
-      .l1_grp_res_way      (l1_grp_res_way),
-      .l1_grp_res_pass     (l1_grp_res_pass),
-      .l1_rdata_valid      (l1_rdata_valid),
-      .l1_rdata_dest       (l1_rdata_dest),
-      .l1_rdata_tag        (l1_rdata_tag),
-      .l1_rdata            (l1_rdata),
-      .grp_l1_bw_valid     (grp_l1_bw_valid),
-      .grp_l1_bw_set       (grp_l1_bw_set),
-      .grp_l1_bw_way       (grp_l1_bw_way),
-      .grp_l1_bw_data      (grp_l1_bw_data),
-      .l1_grp_bw_grant     (l1_grp_bw_grant),
-      .grp_l1_unlock       (grp_l1_unlock),
-      .grp_mshr_pf_valid   (grp_mshr_pf_valid),
-      .grp_mshr_pf_line    (grp_mshr_pf_line),
-      .mshr_grp_pf_ready   (mshr_grp_pf_ready),
-      .grp_mshr_ord_valid  (grp_mshr_ord_valid),
-      .grp_mshr_ord_line   (grp_mshr_ord_line),
-      .grp_mshr_ord_upgrade(grp_mshr_ord_upgrade),
-      .grp_mshr_ord_way    (grp_mshr_ord_way),
-      .grp_mshr_ord_slot   (grp_mshr_ord_slot),
-      .mshr_grp_ord_ready  (mshr_grp_ord_ready),
-      .mshr_l1_fill_valid  (mshr_l1_fill_valid),
-      .mshr_l1_fill_line   (mshr_l1_fill_line),
-      .l1_mshr_fill_ready  (l1_mshr_fill_ready),
-      .m_req_valid         (m_req_valid),
-      .m_req_ready         (m_req_ready),
-      .m_req_opcode        (m_req_opcode),
-      .m_req_id            (m_req_id),
-      .m_req_line          (m_req_line),
-      .m_rsp_valid         (m_rsp_valid),
-      .m_rsp_ready         (m_rsp_ready),
-      .m_rsp_opcode        (m_rsp_opcode),
-      .m_rsp_id            (m_rsp_id),
-      .snp_park_empty      (snp_park_empty),
-      .s_fence_done        (grp_fence_done),
-      .s_amo_resp_valid    (grp_amo_resp_valid),
-      .s_amo_resp_data     (s_amo_resp_data),
-      .grp_amo_busy        (grp_amo_busy),
-      .grp_ev_group        (grp_ev_group)
+      .clk                   (clk),
+      .rst                   (rst),
+      .cfg_rank_bits         (cfg_rank_bits),
+      .cfg_epoch             (cfg_epoch),
+      .cfg_lock_hold         (cfg_lock_hold),
+      .sb_grp_valid          (sb_grp_valid),
+      .sb_grp_kind           (sb_grp_kind),
+      .sb_grp_head           (sb_grp_head),
+      .sb_grp_count          (sb_grp_count),
+      .sb_grp_epoch          (sb_grp_epoch),
+      .sb_grp_next_valid     (sb_grp_next_valid),
+      .sb_grp_next_head      (sb_grp_next_head),
+      .sb_grp_next_count     (sb_grp_next_count),
+      .sb_grp_amo_op         (sb_grp_amo_op),
+      .sb_grp_amo_offset     (sb_grp_amo_offset),
+      .sb_grp_amo_size       (sb_grp_amo_size),
+      .sb_grp_amo_operand    (sb_grp_amo_operand),
+      .sb_entry_line         (sb_entry_line),
+      .sb_entry_full         (sb_entry_full),
+      .grp_sb_merge_valid    (grp_sb_merge_valid),
+      .grp_sb_merge_index    (grp_sb_merge_index),
+      .grp_sb_merge_data     (grp_sb_merge_data),
+      .grp_sb_read_index     (grp_sb_read_index),
+      .sb_grp_read_data      (sb_grp_read_data),
+      .grp_sb_done           (grp_sb_done),
+      .grp_l1_valid          (grp_l1_valid),
+      .grp_l1_op             (grp_l1_op),
+      .grp_l1_line           (grp_l1_line),
+      .grp_l1_slot           (grp_l1_slot),
+      .grp_l1_need_data      (grp_l1_need_data),
+      .grp_l1_pass           (grp_l1_pass),
+      .l1_grp_ready          (l1_grp_ready),
+      .l1_grp_res_valid      (l1_grp_res_valid),
+      .l1_grp_res_code       (l1_grp_res_code),
+      .l1_grp_res_slot       (l1_grp_res_slot),
+      .l1_grp_res_way        (l1_grp_res_way),
+      .l1_grp_res_pass       (l1_grp_res_pass),
+      .l1_rdata_valid        (l1_rdata_valid),
+      .l1_rdata_dest         (l1_rdata_dest),
+      .l1_rdata_tag          (l1_rdata_tag),
+      .l1_rdata              (l1_rdata),
+      .grp_l1_bw_valid       (grp_l1_bw_valid),
+      .grp_l1_bw_set         (grp_l1_bw_set),
+      .grp_l1_bw_way         (grp_l1_bw_way),
+      .grp_l1_bw_data        (grp_l1_bw_data),
+      .l1_grp_bw_grant       (l1_grp_bw_grant),
+      .grp_l1_unlock         (grp_l1_unlock),
+      .grp_mshr_pf_valid     (grp_mshr_pf_valid),
+      .grp_mshr_pf_line      (grp_mshr_pf_line),
+      .mshr_grp_pf_ready     (mshr_grp_pf_ready),
+      .mshr_grp_pf_fill_valid(mshr_grp_pf_fill_valid),
+      .mshr_grp_pf_fill_line (mshr_grp_pf_fill_line),
+      .mshr_grp_pf_nack_valid(mshr_grp_pf_nack_valid),
+      .mshr_grp_pf_nack_line (mshr_grp_pf_nack_line),
+      .grp_mshr_ord_valid    (grp_mshr_ord_valid),
+      .grp_mshr_ord_line     (grp_mshr_ord_line),
+      .grp_mshr_ord_upgrade  (grp_mshr_ord_upgrade),
+      .grp_mshr_ord_way      (grp_mshr_ord_way),
+      .grp_mshr_ord_slot     (grp_mshr_ord_slot),
+      .mshr_grp_ord_ready    (mshr_grp_ord_ready),
+      .mshr_l1_fill_valid    (mshr_l1_fill_valid),
+      .mshr_l1_fill_line     (mshr_l1_fill_line),
+      .l1_mshr_fill_ready    (l1_mshr_fill_ready),
+      .snp_park_empty        (snp_park_empty),
+      .s_fence_done          (grp_fence_done),
+      .s_amo_resp_valid      (grp_amo_resp_valid),
+      .s_amo_resp_data       (s_amo_resp_data),
+      .grp_amo_busy          (grp_amo_busy),
+      .grp_ev_group          (grp_ev_group)
   );
 
   hsb_fwd #(
@@ -591,7 +598,7 @@ module hsb_top #(
       .clk                (clk),
       .rst                (rst),
       .s_load_valid       (s_load_valid),
-      .s_load_ready       (s_load_ready),
+      .s_load_ready       (fwd_load_ready),
       .s_load_id          (s_load_id),
       .s_load_addr        (s_load_addr),
       .s_load_size        (s_load_size),
@@ -764,6 +771,10 @@ module hsb_top #(
       .grp_mshr_pf_valid            (grp_mshr_pf_valid),
       .grp_mshr_pf_line             (grp_mshr_pf_line),
       .mshr_grp_pf_ready            (mshr_grp_pf_ready),
+      .mshr_grp_pf_fill_valid       (mshr_grp_pf_fill_valid),
+      .mshr_grp_pf_fill_line        (mshr_grp_pf_fill_line),
+      .mshr_grp_pf_nack_valid       (mshr_grp_pf_nack_valid),
+      .mshr_grp_pf_nack_line        (mshr_grp_pf_nack_line),
       .grp_mshr_ord_valid           (grp_mshr_ord_valid),
       .grp_mshr_ord_line            (grp_mshr_ord_line),
       .grp_mshr_ord_upgrade         (grp_mshr_ord_upgrade),
@@ -815,11 +826,11 @@ module hsb_top #(
       .m_req_id                     (m_req_id),
       .m_req_line                   (m_req_line),
       .m_rsp_valid                  (m_rsp_valid),
-      .m_rsp_ready                  (m_rsp_ready),
+      .m_rsp_ready                  (mshr_rsp_ready),
       .m_rsp_opcode                 (m_rsp_opcode),
       .m_rsp_id                     (m_rsp_id),
       .m_rdat_valid                 (m_rdat_valid),
-      .m_rdat_ready                 (m_rdat_ready),
+      .m_rdat_ready                 (mshr_rdat_ready),
       .m_rdat_id                    (m_rdat_id),
       .m_rdat_state                 (m_rdat_state),
       .m_rdat_last                  (m_rdat_last),
@@ -842,7 +853,7 @@ module hsb_top #(
       .clk               (clk),
       .rst               (rst),
       .m_snp_valid       (m_snp_valid),
-      .m_snp_ready       (m_snp_ready),
+      .m_snp_ready       (snp_snoop_ready),
       .m_snp_opcode      (m_snp_opcode),
       .m_snp_id          (m_snp_id),
       .m_snp_line        (m_snp_line),
