@@ -15,6 +15,10 @@
 
 #include "hsb_tb.h"
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace {
 
 struct Running {
@@ -45,6 +49,10 @@ int run_child(const TestCase& test, const std::string& log_path, int fd) {
   TestConfig config = test.make();
   Harness harness(config);
   bool pass = harness.run();
+#if VM_COVERAGE
+  std::string coverage_path = log_path.substr(0, log_path.size() - 4) + ".dat";
+  harness.context->coveragep()->write(coverage_path.c_str());
+#endif
   std::string text;
   for (const std::string& note : harness.notes) std::cout << note << "\n";
   for (auto& entry : harness.cover) std::cout << "cover " << entry.first << ": " << entry.second << "\n";
