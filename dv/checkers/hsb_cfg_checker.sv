@@ -33,7 +33,9 @@ module hsb_cfg_checker #(
 
     input logic busy,
     input logic change_done_reg,
-    input logic change_start
+    input logic change_start,
+    input logic [3:0] rank_target_reg,
+    input logic ways_dropped_many
 );
 
   logic setup;
@@ -191,9 +193,19 @@ module hsb_cfg_checker #(
   assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_way_enable[cfg_walk_way])
   else $error("hsb_cfg: walked way still enabled");
 
+  c_write_refused :
   cover property (@(posedge clk) disable iff (rst) write_refused);
+  c_way_write_refused_many :
+  cover property (@(posedge clk) disable iff (rst)
+      write_refused && s_apb_paddr == `HSB_REG_WAY_ENABLE && ways_dropped_many && !busy);
+  c_change_seals :
   cover property (@(posedge clk) disable iff (rst) write_done ##1 cfg_seal_req);
+  c_change_old_epoch :
   cover property (@(posedge clk) disable iff (rst) busy && sb_old_epoch);
+  c_shrink_old_epoch :
+  cover property (@(posedge clk) disable iff (rst)
+      busy && sb_old_epoch && rank_target_reg < cfg_rank_bits);
+  c_walk_done :
   cover property (@(posedge clk) disable iff (rst) l1_walk_done);
 
 endmodule
@@ -228,5 +240,7 @@ bind hsb_cfg hsb_cfg_checker #(
     .l1_walk_done   (l1_walk_done),
     .busy           (busy),
     .change_done_reg(change_done_reg),
-    .change_start   (change_start)
+    .change_start   (change_start),
+    .rank_target_reg(rank_target_reg),
+    .ways_dropped_many(ways_dropped_many)
 );

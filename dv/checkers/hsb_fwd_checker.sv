@@ -211,6 +211,11 @@ module hsb_fwd_checker #(
       assert property (disable iff (rst) search_q |->
           ((sq_fwd_mask[8*port+:8] | sb_fwd_mask[8*port+:8]) & ~bytes_q) == 8'h00)
       else $error("search reports bytes outside the load (port %0d)", port);
+
+      c_partial_queue_and_buffer :
+      cover property (disable iff (rst) search_q && sq_fwd_mask[8*port+:8] != 8'h00 &&
+          (sb_fwd_mask[8*port+:8] & ~sq_fwd_mask[8*port+:8]) != 8'h00 &&
+          (sq_fwd_mask[8*port+:8] | sb_fwd_mask[8*port+:8]) != bytes_q);
     end
   endgenerate
 

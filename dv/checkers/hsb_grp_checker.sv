@@ -60,7 +60,13 @@ module hsb_grp_checker #(
     input logic                                  snp_park_empty,
     input logic                                  s_fence_done,
     input logic                                  s_amo_resp_valid,
-    input logic [                          63:0] s_amo_resp_data
+    input logic [                          63:0] s_amo_resp_data,
+    input logic                                  take_lines,
+    input logic                                  state_run,
+    input logic                                  phase_reg,
+    input logic                                  result_fail,
+    input logic [                 GROUP_LINES-1:0] locked_reg,
+    input logic [     $clog2(GROUP_LINES+1)-1:0] count_reg
 );
 
   localparam SB_IDX_BITS = $clog2(SB_ENTRIES);
@@ -419,6 +425,27 @@ module hsb_grp_checker #(
     ));
   end
 
+  // sorting and lock phase
+  logic [SB_IDX_BITS-1:0] second_index;
+  logic [14:0] head_rank_mask;
+  logic [14:0] first_rank;
+  logic [14:0] second_rank;
+  assign second_index = sb_grp_head + 1'b1;
+  assign head_rank_mask = ~(15'h7fff << cfg_rank_bits);
+  assign first_rank = sb_entry_line[sb_grp_head*42+:15] & head_rank_mask;
+  assign second_rank = sb_entry_line[second_index*42+:15] & head_rank_mask;
+
+  c_group_sorted :
+  cover property (@(posedge clk) disable iff (rst)
+      take_lines && sb_grp_count >= 2 && second_rank < first_rank);
+  c_lock_failed_while_holding :
+  cover property (@(posedge clk) disable iff (rst) result_fail && |locked_reg);
+  c_lock_phase_waits_for_parking :
+  cover property (@(posedge clk) disable iff (rst) state_run && !phase_reg && !snp_park_empty);
+  c_group_line_limit_unlock :
+  cover property (@(posedge clk) disable iff (rst)
+      grp_l1_unlock && 32'(count_reg) == GROUP_LINES);
+
 endmodule
 
 bind hsb_grp hsb_grp_checker #(
@@ -481,5 +508,11 @@ bind hsb_grp hsb_grp_checker #(
     .snp_park_empty      (snp_park_empty),
     .s_fence_done        (s_fence_done),
     .s_amo_resp_valid    (s_amo_resp_valid),
-    .s_amo_resp_data     (s_amo_resp_data)
+    .s_amo_resp_data     (s_amo_resp_data),
+    .take_lines          (take_lines),
+    .state_run           (state_run),
+    .phase_reg           (phase_reg),
+    .result_fail         (result_fail),
+    .locked_reg          (locked_reg),
+    .count_reg           (count_reg)
 );

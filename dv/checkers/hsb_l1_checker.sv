@@ -125,7 +125,15 @@ module hsb_l1_checker #(
     input logic                walk_in_flight,
     input logic                m1_walk,
     input logic [         1:0] m1_walk_state,
-    input logic                m1_walk_buffer
+    input logic                m1_walk_buffer,
+    input logic [ L1_SETS-1:0] walk_dirty_left,
+    input logic                walk_skip_ok,
+    input logic                walk_hold_valid,
+    input logic                walk_spare_valid,
+
+    // cover only
+    input logic [L1_WAYS-1:0] set_lock,
+    input logic [L1_WAYS-1:0] requested_way_enable
 );
 
   localparam ENTRIES = L1_SETS * L1_WAYS;
@@ -415,6 +423,17 @@ module hsb_l1_checker #(
   cover property (@(posedge clk) disable iff (rst) m1_walk && m1_walk_state == `HSB_ST_M);
   c_walk_done :
   cover property (@(posedge clk) disable iff (rst) l1_walk_done);
+  c_walk_waits_for_buffer :
+  cover property (@(posedge clk) disable iff (rst)
+      walk_skip_ok && |walk_dirty_left && !walk_hold_valid && !walk_spare_valid);
+  c_fill_all_locked :
+  cover property (@(posedge clk) disable iff (rst)
+      m1_fill && !fill_lock && !m1_hit && &(set_lock | ~cfg_way_enable));
+  c_dataless_pinned :
+  cover property (@(posedge clk) disable iff (rst) m1_fill && fill_dataless && fill_pinned);
+  c_way_disabled_locked :
+  cover property (@(posedge clk) disable iff (rst)
+      |(lock_vec & ~{L1_SETS{requested_way_enable}}));
 
   // pipeline
   a_fill_two_slots :
@@ -584,5 +603,12 @@ bind hsb_l1 hsb_l1_checker #(
     .walk_in_flight         (u_pipe.walk_in_flight),
     .m1_walk                (u_pipe.is_walk),
     .m1_walk_state          (u_pipe.walk_state),
-    .m1_walk_buffer         (u_pipe.m1_walk_buffer_reg)
+    .m1_walk_buffer         (u_pipe.m1_walk_buffer_reg),
+    .walk_dirty_left        (u_walk.dirty_left),
+    .walk_skip_ok           (u_walk.skip_ok),
+    .walk_hold_valid        (u_walk.hold_valid_reg),
+    .walk_spare_valid       (mshr_l1_walk_spare_valid),
+    .set_lock               (u_pipe.set_lock),
+    // mask as last written by firmware, ahead of the drain that applies it
+    .requested_way_enable   (hsb_top.u_cfg.way_enable_reg)
 );

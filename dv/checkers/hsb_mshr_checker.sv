@@ -319,6 +319,12 @@ module hsb_mshr_checker #(
   assert property ((32'(obq_count) + 32'(obq_push_a) + 32'(obq_push_b) - 32'(obq_pop))
       <= OBQ_LINES);
 
+  c_prefetch_nacked :
+  cover property (@(posedge clk) disable iff (rst)
+      m_rsp_valid && m_rsp_ready && m_rsp_opcode == `HSB_RSP_NACK);
+  c_miss_return_retry :
+  cover property (@(posedge clk) disable iff (rst) s_mret_valid && s_mret_reason == `HSB_LD_RETRY);
+
 endmodule
 
 bind hsb_mshr hsb_mshr_checker #(

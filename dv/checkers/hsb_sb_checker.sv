@@ -37,7 +37,14 @@ module hsb_sb_checker #(
     input wire [$clog2(SB_ENTRIES):0] count_reg,
     input wire [$clog2(GROUP_LINES+1)-1:0] open_count_reg,
     input wire [1:0] in_valid_reg,
-    input wire [3:0] in_kind_reg
+    input wire [3:0] in_kind_reg,
+    input wire mode_groups,
+    input wire merge0,
+    input wire merge_old1,
+    input wire [$clog2(SB_ENTRIES)-1:0] join0_age,
+    input wire [$clog2(SB_ENTRIES)-1:0] join1_age,
+    input wire conflict0,
+    input wire conflict1
 );
 
   localparam N = SB_ENTRIES;
@@ -234,6 +241,20 @@ module hsb_sb_checker #(
   a_open_exact :
   assert property (@(posedge clk) disable iff (rst) open_entries == {1'b0, open_count_reg});
 
+  // coalescing
+  logic join_over_entries;
+  assign join_over_entries =
+      (merge0 && mode_groups && 32'(join0_age) + 1 < 32'(count_reg)) ||
+      (merge_old1 && 32'(join1_age) + 1 < 32'(count_reg));
+
+  c_abc_join :
+  cover property (@(posedge clk) disable iff (rst) join_over_entries);
+  c_rank_conflict_stop :
+  cover property (@(posedge clk) disable iff (rst) conflict0 || conflict1);
+  c_group_line_limit :
+  cover property (@(posedge clk) disable iff (rst)
+      sb_grp_valid && sb_grp_kind == 2'd0 && 32'(sb_grp_count) == GROUP_LINES);
+
 endmodule
 
 bind hsb_sb hsb_sb_checker #(
@@ -275,5 +296,12 @@ bind hsb_sb hsb_sb_checker #(
     .count_reg         (count_reg),
     .open_count_reg    (open_count_reg),
     .in_valid_reg      (in_valid_reg),
-    .in_kind_reg       (in_kind_reg)
+    .in_kind_reg       (in_kind_reg),
+    .mode_groups       (mode_groups),
+    .merge0            (merge0),
+    .merge_old1        (merge_old1),
+    .join0_age         (join0_age),
+    .join1_age         (join1_age),
+    .conflict0         (conflict0),
+    .conflict1         (conflict1)
 );

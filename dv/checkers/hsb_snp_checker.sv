@@ -175,9 +175,18 @@ module hsb_snp_checker #(
       hsb_snoop_answer(int'(age[m_srsp_id]));
   end
 
+  c_accept_three :
   cover property (@(posedge clk) disable iff (rst) accept ##1 accept ##1 accept);
+  c_park :
   cover property (@(posedge clk) disable iff (rst) park_new);
+  c_park_full :
+  cover property (@(posedge clk) disable iff (rst) &slot_busy);
+  c_replay :
   cover property (@(posedge clk) disable iff (rst) snp_l1_valid && snp_l1_replay && l1_snp_ready);
+  c_prefetch_nack :
+  cover property (@(posedge clk) disable iff (rst)
+      l1_snp_res_valid && !l1_snp_res_replay && l1_snp_res_action == `HSB_SACT_NACK);
+  c_response_stalled :
   cover property (@(posedge clk) disable iff (rst) m_srsp_valid && !m_srsp_ready);
 
 endmodule
