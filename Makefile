@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test mutants model synth clean
+.PHONY: all lint elab test coverage mutants model synth clean
 
 all: lint elab test
 
@@ -88,6 +88,27 @@ $(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(T_$*) -Mdir $(@D) -o hsb_tb \
 		--x-assign unique --x-initial unique \
 		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
+
+# coverage of the large build's top-level tests
+
+COV_DIR = $(BUILD)/coverage
+COV_BIN = $(BUILD)/cov-large/hsb_tb
+
+$(COV_BIN): rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VTB_FLAGS) --coverage-line --coverage-user --top-module $(TOP) $(G_large) \
+		$(T_large) -Mdir $(@D) -o hsb_tb --x-assign unique --x-initial unique \
+		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
+
+coverage: $(COV_BIN)
+	rm -rf $(COV_DIR)
+	@mkdir -p $(COV_DIR)
+	$(PYTHON) dv/run_tests.py "$(COV_BIN) +verilator+rand+reset+2 --jobs $(JOBS) \
+		--known dv/tests/cases/known_failures.txt --log $(COV_DIR)/logs"
+	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/logs/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/coverage.dat
+	$(PYTHON) dv/coverage/report.py $(COV_DIR)/coverage.dat --exclude dv/coverage/exclusions.txt \
+		--known dv/coverage/known_misses.txt --checkers dv/checkers
 
 # mutants of the units whose own tests pass
 MUTANT_UNITS ?= sb grp
