@@ -53,11 +53,8 @@ def read_points(path):
                     raise InputError(f"{path}:{number}: no {key} field")
             module = fields["page"].partition("/")[2]
             if fields["t"] == "user":
-                hier = fields.get("h", "")
-                name = module + "." + (fields.get("o") if fields.get("o", "cover") != "cover" else fields["l"])
-                if "[" in hier:
-                    name += " " + re.sub(r".*\.(\w+\[\d+\])\..*", r"\1", hier)
-                key = ("user", name)
+                label = fields.get("o", "cover")
+                key = ("user", module + "." + (fields["l"] if label == "cover" else label))
             else:
                 key = (fields["t"], fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
             lines = spans(fields["S"]) if "S" in fields else {int(fields["l"])}
@@ -132,7 +129,7 @@ def main():
         excluded = read_exclusions(args.exclude)
         known = read_known(args.known)
         labels = checker_labels(args.checkers)
-    except (OSError, InputError) as error:
+    except (OSError, ValueError, InputError) as error:
         print(f"coverage: {error}")
         return 2
 
@@ -227,7 +224,7 @@ def main():
         if covers[name] == 0:
             misses.append(("cover " + name, 0.0))
     for label in sorted(labels):
-        if not any(name == label or name.startswith(label + " ") for name in covers):
+        if label not in covers:
             print(f"coverage: cover point {label} is missing from the data")
             return 2
 
