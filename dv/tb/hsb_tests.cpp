@@ -512,6 +512,53 @@ std::vector<TestCase> all_tests() {
                      return config;
                    }});
 
+  // a group of GROUP_LINES lines that fills every way of one set, with its top line granted late
+  tests.push_back({"park_full_locked_set", 30, [] {
+                     TestConfig config = base("park_full_locked_set", 30, 12000);
+                     config.setup = [](Harness& h) {
+                       const uint64_t modulus = uint64_t{1} << h.boot_cap();
+                       const uint64_t first = 0xa0000;
+                       std::vector<uint64_t> group;
+                       for (int k = 0; k < kL1Ways; ++k) group.push_back(first + static_cast<uint64_t>(k) * kL1Sets);
+                       for (int j = 1; static_cast<int>(group.size()) < kGroupLines - 1; ++j)
+                         group.push_back(first + static_cast<uint64_t>(j));
+                       if (kGroupLines > kL1Ways) group.push_back(first + modulus - 1);
+                       // a second group over eight more lines of the set, whose first store conflicts in rank
+                       std::vector<uint64_t> next;
+                       for (int k = kL1Ways; k < 2 * kL1Ways; ++k) next.push_back(first + static_cast<uint64_t>(k) * kL1Sets);
+                       std::vector<uint64_t> loaded;
+                       for (int k = 2 * kL1Ways; k < 2 * kL1Ways + 2; ++k) loaded.push_back(first + static_cast<uint64_t>(k) * kL1Sets);
+                       std::vector<uint64_t> all = group;
+                       all.insert(all.end(), next.begin(), next.end());
+                       all.insert(all.end(), loaded.begin(), loaded.end());
+                       h.checker.add_lines(Pool::Shared, all);
+
+                       // loads of two more lines of the set compete for its ways
+                       std::vector<Instr> body;
+                       for (const std::vector<uint64_t>* lines : {&group, &next}) {
+                         for (int pass = 0; pass < 2; ++pass)
+                           for (uint64_t line : *lines) body.push_back(store((line << 6) + 8 * static_cast<uint64_t>(pass)));
+                         for (uint64_t line : loaded) body.push_back(load(line << 6));
+                       }
+                       h.cores[0].generator = loop_generator(body, 100000);
+
+                       // snoops on every line of the group keep the parking slots of the locked ones busy
+                       h.home.config.snoop_lines = group;
+                       h.home.config.storm_lines[0] = group;
+                       h.home.config.snoop_storm = true;
+                       h.home.config.storm_core = 0;
+                       h.home.config.slow_lines = {group.back()};
+                       h.home.config.slow_extra = 80;
+                       h.home.config.min_latency = 1;
+                       h.home.config.max_latency = 2;
+                     };
+                     config.active_cores = 0x1;
+                     config.finish = [](Harness& h) {
+                       if (reg(h, 0, 0x054) == 0) h.fail("no snoop parked at core 0");
+                     };
+                     return config;
+                   }});
+
   // dr3: lock op on a shared copy races a remote store
   tests.push_back({"dr3_merge_race", 33, [] {
                      TestConfig config = base("dr3_merge_race", 33, 10000);
