@@ -286,6 +286,14 @@ reported as known and not counted.
      - one core writes groups of ``GROUP_LINES`` lines while three others
        read and write them; requires parked snoops
      - both
+   * - ``park_full_locked_set``
+     - core 0 alone writes groups of ``GROUP_LINES`` lines, eight of which
+       share one set, and groups of eight more lines of that set, and loads
+       two further lines of the set. The home node keeps two snoops queued
+       for core 0 on the lines of the first groups, every message takes one
+       or two cycles, and the grants of their line of highest rank are 80
+       cycles late. Requires parked snoops
+     - both
    * - ``dr3_merge_race``
      - a lock on a line held in S races a remote store to the same line
      - both
@@ -664,6 +672,288 @@ cores.
      - 1.0
      - 1.0
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of the large build with
+Verilator line and user coverage (``--coverage-line --coverage-user``) in
+``<BUILD>/cov-large``, runs every top-level test of that build on its fixed
+seed with the options of ``make test``, and merges the data that each test
+writes next to its log into ``<BUILD>/coverage/coverage.dat`` with
+``verilator_coverage``. Annotated sources are written to
+``<BUILD>/coverage/annotated``. ``dv/coverage/report.py`` then prints line and
+branch coverage by RTL file, by unit and in total, the hits of every cover
+point of the checkers, and each line and branch arm of the RTL that no test
+reached. The small build and the unit testbenches are not run under coverage.
+
+Verilator places line points on the statements of ``always`` blocks, where
+one point spans every line of a straight run of statements, and branch points
+on each arm of an ``if``, a ``case`` and a conditional operator. Continuous
+assignments carry no point. A source line counts as hit when every line point
+that spans it was hit. The points of a module count once over all its
+instances, its parameter sets and the four cores. Only files in ``rtl/`` are
+counted. The RAM wrapper and the byte-mask include are counted with the unit
+that uses them (``hsb_l1`` and ``hsb_sb``).
+
+The goal is 90 percent of the lines and 90 percent of the branch arms in
+total, and a hit on every cover point. A miss fails the target unless it is
+named in ``dv/coverage/known_misses.txt`` with its figure and reason, and the
+figure measured is not below the one listed. The target also fails when a test
+fails, when the data holds a line that the script cannot read, when a labelled
+cover point of the checkers is missing from the data, and when an exclusion
+names a line without a point or code that a test reached.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one row per excluded range: the file, the
+source lines and the reason. Only code that cannot be reached by design or is
+not part of the product is excluded. The ranges are line numbers, so a row
+must move with its code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - reason
+   * - ``rtl/hsb_mshr_entries.v``
+     - 300 to 301
+     - default arm of the MSHR state case, whose register is reset and is
+       written only with the nine listed states
+   * - ``rtl/hsb_mshr_wb.v``
+     - 204 to 205
+     - default arm of the write-back buffer state case, whose register is
+       reset and is written only with the six listed states
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on the large build, 57 tests passed and
+``reconfig_time_2`` failed as known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - line coverage
+     - branch arms hit
+     - branch coverage
+   * - ``hsb_sq``
+     - 99 of 99
+     - 100.0 %
+     - 34 of 34
+     - 100.0 %
+   * - ``hsb_fwd``
+     - 53 of 53
+     - 100.0 %
+     - 18 of 18
+     - 100.0 %
+   * - ``hsb_sb``
+     - 105 of 105
+     - 100.0 %
+     - 111 of 112
+     - 99.1 %
+   * - ``hsb_grp``
+     - 116 of 116
+     - 100.0 %
+     - 138 of 138
+     - 100.0 %
+   * - ``hsb_l1``
+     - 196 of 196
+     - 100.0 %
+     - 150 of 152
+     - 98.7 %
+   * - ``hsb_mshr``
+     - 179 of 181
+     - 98.9 %
+     - 149 of 150
+     - 99.3 %
+   * - ``hsb_snp``
+     - 33 of 33
+     - 100.0 %
+     - 59 of 62
+     - 95.2 %
+   * - ``hsb_cfg``
+     - 70 of 70
+     - 100.0 %
+     - 36 of 36
+     - 100.0 %
+   * - total
+     - 851 of 853
+     - 99.8 %
+     - 695 of 702
+     - 99.0 %
+
+``hsb_top`` has no procedural code and so no points. The points that no test
+reached are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - not reached
+   * - ``hsb_mshr_obq.v`` 166 to 167
+     - two pushes into the outbound queue in one cycle
+   * - ``hsb_mshr_wb.v`` 218
+     - a snoop that takes a write-back buffer before the line's data is in it
+   * - ``hsb_l1_pipe.v`` 343
+     - an operation in M1 on the line that a walk step in M2 is writing back
+   * - ``hsb_l1_walk.v`` 121
+     - the walk request still held after the walk has finished, which the
+       change sequence never does
+   * - ``hsb_sb.v`` 599
+     - the drain timer at its saturation value of 65,535 cycles
+   * - ``hsb_snp.v`` 247
+     - a replayed snoop that finds its line locked again and parks a second
+       time, which the rule that a lock phase starts only with the parking
+       buffer empty should prevent
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are labelled ``cover property`` statements in the bound
+checkers. A hit is a cycle in which the property held, summed over the four
+cores and both load ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker and point
+     - case
+     - hits
+   * - ``hsb_sb_checker.c_abc_join``
+     - a store merges into an older entry of its line and joins the entries
+       between them into its group, as store c does in the a-b-c pattern
+     - 63,599
+   * - ``hsb_sb_checker.c_rank_conflict_stop``
+     - a store whose line has the rank of a line of the open group ends
+       coalescing (DR1)
+     - 23,916
+   * - ``hsb_sb_checker.c_group_line_limit``
+     - a sealed group of ``GROUP_LINES`` lines at the head of the buffer
+     - 132,483
+   * - ``hsb_grp_checker.c_group_line_limit_unlock``
+     - a group of ``GROUP_LINES`` lines (16 in the large build) unlocked
+     - 2,266
+   * - ``hsb_grp_checker.c_group_sorted``
+     - a group taken whose second line has a lower rank than its first, so
+       its locks go in another order than its stores, as in opposite-order
+       groups of two cores
+     - 758
+   * - ``hsb_grp_checker.c_lock_failed_while_holding``
+     - a lock operation fails while the group holds lower-ranked locks
+     - 5,864
+   * - ``hsb_grp_checker.c_lock_phase_waits_for_parking``
+     - a group waits to start its lock phase while the parking buffer holds
+       snoops (DR2)
+     - 10,110
+   * - ``hsb_snp_checker.c_accept_three``
+     - three snoops accepted in three cycles (DR9)
+     - 65,539
+   * - ``hsb_snp_checker.c_park``
+     - a snoop parked on a locked line
+     - 4,331
+   * - ``hsb_snp_checker.c_park_full``
+     - every parking slot busy at once (DR2)
+     - 10
+   * - ``hsb_snp_checker.c_replay``
+     - a parked snoop replayed into the pipeline
+     - 4,329
+   * - ``hsb_snp_checker.c_prefetch_nack``
+     - a SnpUniquePrefetch to a locked line answered with SnpNack
+     - 2,081
+   * - ``hsb_snp_checker.c_response_stalled``
+     - a snoop response held by a low ``m_srsp_ready``
+     - 59,020
+   * - ``hsb_mshr_checker.c_prefetch_nacked``
+     - a Nack received for an own ReadUniquePrefetch
+     - 2,081
+   * - ``hsb_mshr_checker.c_miss_return_retry``
+     - a waiting load returned with reason 7 (DR5)
+     - 126
+   * - ``hsb_fwd_checker.c_partial_queue_and_buffer``
+     - a load partly covered by both an older queued store and a buffer
+       entry, with bytes that neither covers
+     - 1
+   * - ``hsb_l1_checker.c_way_disabled_locked``
+     - a line locked in a way that firmware has already disabled, while the
+       change drains
+     - 3,133
+   * - ``hsb_l1_checker.c_fill_all_locked``
+     - a load fill into a set whose enabled ways are all locked
+     - 0 (known miss)
+   * - ``hsb_l1_checker.c_fill_keep``
+     - a data grant that finds its line present dirty or locked and keeps it
+     - 0 (known miss)
+   * - ``hsb_l1_checker.c_fill_without_buffer``
+     - a fill with no write-back buffer that takes a clean or invalid way
+     - 852
+   * - ``hsb_l1_checker.c_dataless_pinned``
+     - a dataless grant to a pinned way (DR4)
+     - 1,375
+   * - ``hsb_l1_checker.c_walk_waits_for_buffer``
+     - a walk step for a dirty line waits outside the pipeline for a
+       write-back buffer (DR9)
+     - 2,185
+   * - ``hsb_l1_checker.c_walk_dirty_step``
+     - a walk step on a dirty line
+     - 2,275
+   * - ``hsb_l1_checker.c_walk_done``
+     - a walk finished
+     - 30
+   * - ``hsb_cfg_checker.c_shrink_old_epoch``
+     - a change to a smaller modulus drains while old-epoch groups are in
+       the buffer
+     - 24,007
+   * - ``hsb_cfg_checker.c_change_old_epoch``
+     - any change drains while old-epoch groups are in the buffer
+     - 82,340
+   * - ``hsb_cfg_checker.c_change_seals``
+     - a register write seals the open region
+     - 830
+   * - ``hsb_cfg_checker.c_way_write_refused_many``
+     - a WAY_ENABLE write that disables more than one way refused (DR8)
+     - 18
+   * - ``hsb_cfg_checker.c_write_refused``
+     - any refused register write
+     - 76
+   * - ``hsb_cfg_checker.c_walk_done``
+     - a change with a way walk completed
+     - 30
+
+Known misses
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - reason
+   * - ``c_fill_all_locked``
+     - No test has a load fill arrive while a group holds every way of its
+       set. ``park_full_locked_set`` locks all eight ways of one set and loads
+       two more lines of it, but none of their fills came while the ways
+       were locked.
+   * - ``c_fill_keep``
+     - No test delivers a data grant for a line that the block holds dirty
+       or locked. ``fill_line_present`` reaches grants to present lines only
+       in clean states.
+
+Run time
+~~~~~~~~
+
+``make coverage`` was timed on a machine that other builds shared, with a
+load average of 13 to 18 on its eight cores. With ``JOBS=4`` it took 17.0
+minutes, 8.6 to build and 8.4 to run the tests, and used 20.5 minutes of
+processor time. With ``JOBS=2`` the build took 7.8 minutes, and the tests
+took 6.8 to 10.1 minutes in three runs. The build uses about 8.5 minutes of
+processor time and the tests 9.6 to 12, so on four otherwise idle cores the
+target is expected to take about six minutes, and on two about eleven. Most
+of it repeats the large build and the large top-level run of ``make test``
+with coverage added.
+
 Not covered
 -----------
 
@@ -677,4 +967,5 @@ Not covered
   the ports.
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
-* Functional coverage beyond the counters printed in each log.
+* The two cover points listed as known misses under Coverage, and the RTL
+  points listed there as not reached.
