@@ -71,6 +71,7 @@ TOP_RUN = $(BUILD)/top-$(1)/hsb_tb +verilator+rand+reset+2 --jobs $(JOBS) \
 	--known dv/tests/cases/known_failures.txt --log $(BUILD)/top-$(1)/logs
 
 test: $(UNIT_BINS) $(TOP_BINS)
+	rm -rf $(foreach b,$(BUILDS),$(BUILD)/top-$(b)/logs)
 	$(PYTHON) dv/run_tests.py $(UNIT_BINS) $(foreach b,$(BUILDS),"$(call TOP_RUN,$(b))")
 
 $(BUILD)/sb-%/tb_sb: rtl/*.v rtl/*.vh dv/unit/sb/* dv/checkers/hsb_sb_checker.sv
@@ -83,29 +84,26 @@ $(BUILD)/grp-%/tb_grp: rtl/*.v rtl/*.vh dv/unit/grp/* dv/checkers/hsb_grp_checke
 	$(VERILATOR) $(VTB_FLAGS) --top-module hsb_grp $(G_grp_$*) $(D_$*) -Mdir $(@D) -o tb_grp \
 		rtl/hsb_grp*.v dv/checkers/hsb_grp_checker.sv $(wildcard dv/unit/grp/*.cpp)
 
+# the large build carries line and cover-point coverage for make coverage
+COV_large := --coverage-line --coverage-user
+COV_small :=
+
 $(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(T_$*) -Mdir $(@D) -o hsb_tb \
+	$(VERILATOR) $(VTB_FLAGS) $(COV_$*) --top-module $(TOP) $(G_$*) $(T_$*) -Mdir $(@D) -o hsb_tb \
 		--x-assign unique --x-initial unique \
 		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
 
-# coverage of the large build's top-level tests
+# coverage of the large build's top-level tests, read from the data that make test leaves
 
 COV_DIR = $(BUILD)/coverage
-COV_BIN = $(BUILD)/cov-large/hsb_tb
+COV_DATA = $(wildcard $(BUILD)/top-large/logs/*.dat)
 
-$(COV_BIN): rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VTB_FLAGS) --coverage-line --coverage-user --top-module $(TOP) $(G_large) \
-		$(T_large) -Mdir $(@D) -o hsb_tb --x-assign unique --x-initial unique \
-		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
-
-coverage: $(COV_BIN)
+coverage:
+	@test -n "$(COV_DATA)" || { echo "no coverage data: run make test first"; exit 1; }
 	rm -rf $(COV_DIR)
 	@mkdir -p $(COV_DIR)
-	$(PYTHON) dv/run_tests.py "$(COV_BIN) +verilator+rand+reset+2 --jobs $(JOBS) \
-		--known dv/tests/cases/known_failures.txt --log $(COV_DIR)/logs"
-	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/logs/*.dat
+	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DATA)
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/coverage.dat
 	$(PYTHON) dv/coverage/report.py $(COV_DIR)/coverage.dat --exclude dv/coverage/exclusions.txt \
 		--known dv/coverage/known_misses.txt --checkers dv/checkers

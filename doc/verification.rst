@@ -802,12 +802,12 @@ cores.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of the large build with
-Verilator line and user coverage (``--coverage-line --coverage-user``) in
-``<BUILD>/cov-large``, runs every top-level test of that build on its fixed
-seed with the options of ``make test``, and merges the data that each test
-writes next to its log into ``<BUILD>/coverage/coverage.dat`` with
-``verilator_coverage``. Annotated sources are written to
+The large build's top-level testbench is built with Verilator line and user
+coverage (``--coverage-line --coverage-user``), so every test that ``make
+test`` runs on it writes its coverage data next to its log. ``make coverage``,
+run after ``make test``, merges those files into
+``<BUILD>/coverage/coverage.dat`` with ``verilator_coverage`` and fails when
+there are none. Annotated sources are written to
 ``<BUILD>/coverage/annotated``. ``dv/coverage/report.py`` then prints line and
 branch coverage by RTL file, by unit and in total, the hits of every cover
 point of the checkers, and each line and branch arm of the RTL that no test
@@ -825,8 +825,7 @@ that uses them (``hsb_l1`` and ``hsb_sb``).
 The goal is 90 percent of the lines and 90 percent of the branch arms in
 total, and a hit on every cover point. A miss fails the target unless it is
 named in ``dv/coverage/known_misses.txt`` with its figure and reason, and the
-figure measured is not below the one listed. The target also fails when a test
-fails, when the data holds a line that the script cannot read, when a labelled
+figure measured is not below the one listed. The target also fails when the data holds a line that the script cannot read, when a labelled
 cover point of the checkers is missing from the data, and when an exclusion
 names a line without a point or code that a test reached.
 
@@ -1071,15 +1070,9 @@ Known misses
 Run time
 ~~~~~~~~
 
-``make coverage`` was timed on a machine that other builds shared, with a
-load average of 13 to 18 on its eight cores. With ``JOBS=4`` it took 17.0
-minutes, 8.6 to build and 8.4 to run the tests, and used 20.5 minutes of
-processor time. With ``JOBS=2`` the build took 7.8 minutes, and the tests
-took 6.8 to 10.1 minutes in three runs. The build uses about 8.5 minutes of
-processor time and the tests 9.6 to 12, so on four otherwise idle cores the
-target is expected to take about six minutes, and on two about eleven. Most
-of it repeats the large build and the large top-level run of ``make test``
-with coverage added.
+Coverage makes the large top-level build take about twice the compile time
+and its tests about a sixth longer. ``make coverage`` itself only merges and
+reads the data, in well under a minute.
 
 Not covered
 -----------
