@@ -33,7 +33,8 @@ module hsb_cfg_checker #(
 
     input logic busy,
     input logic change_done_reg,
-    input logic change_start
+    input logic change_start,
+    input logic [L1_WAYS+9+$clog2(L1_WAYS)-1:0] change_target
 );
 
   logic setup;
@@ -87,6 +88,10 @@ module hsb_cfg_checker #(
       cfg_epoch
   ) && !cfg_seal_req)
   else $error("hsb_cfg: refused write changed the configuration");
+
+  // including the recorded target of a change, which a change in progress keeps
+  assert property (@(posedge clk) disable iff (rst) write_refused |=> $stable(change_target))
+  else $error("hsb_cfg: refused write changed the recorded change");
 
   assert property (@(posedge clk) disable iff (rst) write_refused && !busy |=> $stable(
       cfg_narrow
@@ -228,5 +233,6 @@ bind hsb_cfg hsb_cfg_checker #(
     .l1_walk_done   (l1_walk_done),
     .busy           (busy),
     .change_done_reg(change_done_reg),
-    .change_start   (change_start)
+    .change_start   (change_start),
+    .change_target  ({way_enable_reg, rank_cap_reg, rank_target_reg, walk_needed_reg, walk_way_reg})
 );

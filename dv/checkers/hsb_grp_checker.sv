@@ -276,6 +276,19 @@ module hsb_grp_checker #(
       snp_park_empty
   ));
 
+  // every lock of a phase names a line of the head item, which stays until the unlock
+  logic [SB_IDX_BITS-1:0] phase_head;
+
+  always_ff @(posedge clk) begin
+    if (lock_accept && !phase_started) phase_head <= sb_grp_head;
+  end
+
+  a_lock_head_item :
+  assert property (@(posedge clk) disable iff (rst)
+      lock_accept |-> sb_grp_valid && item_has_line(
+      sb_grp_head, sb_grp_count, grp_l1_line
+  ) && (!phase_started || sb_grp_head == phase_head));
+
   a_lock_need_data :
   assert property (@(posedge clk) disable iff (rst)
       lock_req |-> grp_l1_need_data == (sb_grp_kind == `HSB_ITEM_AMO || !sb_entry_full[lock_entry]));

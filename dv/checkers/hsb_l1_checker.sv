@@ -92,6 +92,7 @@ module hsb_l1_checker #(
     input logic [          L1_WAYS-1:0] repl_candidate,
     input logic [         WAY_BITS-1:0] repl_way,
     input logic                         repl_found,
+    input logic [          L1_WAYS-1:0] repl_invalid,
     input logic                         fill_new_tag,
     input logic [         WAY_BITS-1:0] fill_way,
     input logic                         fill_pinned,
@@ -335,6 +336,15 @@ module hsb_l1_checker #(
       repl_found |-> repl_candidate[repl_way] && cfg_way_enable[repl_way])
   else $error("replacement chose a way that is not a candidate");
 
+  a_repl_found :
+  assert property (@(posedge clk) disable iff (rst) repl_found == |repl_candidate)
+  else $error("replacement found no way among its candidates");
+
+  a_repl_invalid_first :
+  assert property (@(posedge clk) disable iff (rst)
+      repl_found && |(repl_candidate & repl_invalid) |-> repl_invalid[repl_way])
+  else $error("replacement passed over an invalid candidate");
+
   a_victim_not_pinned :
   assert property (@(posedge clk) disable iff (rst)
       fill_new_tag && pin_vec[fill_entry] |-> fill_pinned && fill_pinned_way == fill_way)
@@ -555,6 +565,7 @@ bind hsb_l1 hsb_l1_checker #(
     .repl_candidate         (repl_candidate),
     .repl_way               (repl_way),
     .repl_found             (repl_found),
+    .repl_invalid           (repl_invalid),
     .fill_new_tag           (u_pipe.fill_new_tag),
     .fill_way               (u_pipe.fill_way),
     .fill_pinned            (u_pipe.m1_fill_pinned_reg),

@@ -63,6 +63,10 @@ module hsb_mshr_checker #(
     input logic                               obq_push_a,
     input logic                               obq_push_b,
     input logic                               obq_pop,
+    input logic [          SNOOP_ID_BITS-1:0] obq_push_a_id,
+    input logic [                      511:0] obq_push_a_data,
+    input logic [          SNOOP_ID_BITS-1:0] obq_push_b_id,
+    input logic [                      511:0] obq_push_b_data,
     input logic                               fill_valid_reg,
     input logic                               fill_reserve,
     input logic                               l1_mshr_walk_claim,
@@ -319,6 +323,47 @@ module hsb_mshr_checker #(
   assert property ((32'(obq_count) + 32'(obq_push_a) + 32'(obq_push_b) - 32'(obq_pop))
       <= OBQ_LINES);
 
+
+  // snoop lines leave whole and in push order, each exactly once
+  logic [SNOOP_ID_BITS-1:0] obq_id_shadow[OBQ_LINES];
+  logic [511:0] obq_data_shadow[OBQ_LINES];
+  int obq_head;
+  int obq_tail;
+  logic obq_half;
+  wire snoop_beat = m_wdat_valid && m_wdat_ready && m_wdat_kind == `HSB_WDAT_SNOOP;
+  wire [511:0] obq_line = obq_data_shadow[obq_head];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      obq_head <= 0;
+      obq_tail <= 0;
+      obq_half <= 1'b0;
+    end else begin
+      if (obq_push_a) begin
+        obq_id_shadow[obq_tail]   <= obq_push_a_id;
+        obq_data_shadow[obq_tail] <= obq_push_a_data;
+      end
+      if (obq_push_b) begin
+        obq_id_shadow[(obq_tail+int'(obq_push_a))%OBQ_LINES]   <= obq_push_b_id;
+        obq_data_shadow[(obq_tail+int'(obq_push_a))%OBQ_LINES] <= obq_push_b_data;
+      end
+      obq_tail <= (obq_tail + int'(obq_push_a) + int'(obq_push_b)) % OBQ_LINES;
+      if (snoop_beat) begin
+        obq_half <= !m_wdat_last;
+        if (m_wdat_last) obq_head <= (obq_head + 1) % OBQ_LINES;
+      end
+    end
+  end
+
+  a_obq_order :
+  assert property (snoop_beat |-> m_wdat_id == obq_id_shadow[obq_head] &&
+      m_wdat_last == obq_half && m_wdat_data == (obq_half ? obq_line[511:256] : obq_line[255:0]))
+  else $error("snoop data out of push order");
+
+  a_obq_whole_line :
+  assert property (m_wdat_valid && obq_half |-> m_wdat_kind == `HSB_WDAT_SNOOP)
+  else $error("a write-back beat between the halves of a snoop line");
+
 endmodule
 
 bind hsb_mshr hsb_mshr_checker #(
@@ -384,6 +429,10 @@ bind hsb_mshr hsb_mshr_checker #(
     .obq_push_a            (u_obq.push_a_valid),
     .obq_push_b            (u_obq.push_b_valid),
     .obq_pop               (u_obq.pop),
+    .obq_push_a_id         (u_obq.push_a_id),
+    .obq_push_a_data       (u_obq.push_a_data),
+    .obq_push_b_id         (u_obq.push_b_id),
+    .obq_push_b_data       (u_obq.push_b_data),
     .fill_valid_reg        (fill_valid_reg),
     .fill_reserve          (fill_reserve),
     .l1_mshr_walk_claim    (l1_mshr_walk_claim),

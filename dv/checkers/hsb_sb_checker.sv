@@ -186,6 +186,30 @@ module hsb_sb_checker #(
   a_open_limit :
   assert property (@(posedge clk) disable iff (rst) int'(open_count_reg) <= GROUP_LINES);
 
+  // entries made by accepted transfers that did not merge, less those the drain freed
+  logic [COMMIT_WIDTH-1:0] accepted_q;
+  int entries_held;
+  int entries_made;
+  int entries_freed;
+
+  always_comb begin
+    entries_made  = $countones(accepted_q) - $countones(sb_ev_merge);
+    entries_freed = !grp_sb_done ? 0 : head_group ? int'(sb_grp_count) : 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accepted_q   <= '0;
+      entries_held <= 0;
+    end else begin
+      accepted_q   <= sq_sb_valid & sb_sq_ready;
+      entries_held <= entries_held + entries_made - entries_freed;
+    end
+  end
+
+  a_entries_balance :
+  assert property (@(posedge clk) disable iff (rst) $countones(valid_reg) == entries_held);
+
   // one amo at a time, in an entry or accepted
   logic [$clog2(SB_ENTRIES):0] amo_entries;
   always_comb begin

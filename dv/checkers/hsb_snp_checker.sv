@@ -75,6 +75,10 @@ module hsb_snp_checker #(
   assert property (@(posedge clk) disable iff (rst) park_new && !(|slot_match) |-> free_any)
   else $error("hsb_snp: parking buffer overflow");
 
+  assert property (@(posedge clk) disable iff (rst)
+      l1_snp_res_valid && !l1_snp_res_replay |-> !(|slot_match))
+  else $error("hsb_snp: a new snoop met a parked line");
+
   assert property (@(posedge clk) disable iff (rst) snp_err |-> $past(
       l1_snp_res_valid && !l1_snp_res_replay
   ))

@@ -287,6 +287,20 @@ module hsb_sq_checker #(
   )))
   else $error("committed entries differ from the commit pointer");
 
+  // exactly the entries from the head up to the tail are valid, so a flush leaves none behind
+  logic [N-1:0] window;
+
+  always_comb begin
+    logic [IDX_BITS-1:0] offset;
+    for (int i = 0; i < N; i++) begin
+      offset = IDX_BITS'(i) - m_head[IDX_BITS-1:0];
+      window[i] = {1'b0, offset} < distance(m_head, m_tail);
+    end
+  end
+
+  assert property (disable iff (rst) valid_reg == window)
+  else $error("valid entries differ from the queue window");
+
   assert property (rst |-> !s_alloc_ready)
   else $error("s_alloc_ready high in reset");
 
