@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test mutants model synth clean
+.PHONY: all lint elab test formal mutants model synth clean
 
 all: lint elab test
 
@@ -88,6 +88,21 @@ $(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_$*) $(T_$*) -Mdir $(@D) -o hsb_tb \
 		--x-assign unique --x-initial unique \
 		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
+
+# proofs at small sizes, each a sby file in dv/formal with an optional task after a dash
+
+FORMAL_PROOFS := sb-rank sb-size sb-epoch sb-held grp sq mshr_obq cfg l1_repl snp
+FORMAL_DIR = $(abspath $(BUILD))/formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	cd dv/formal && sby -f -d $(FORMAL_DIR)/$* $(firstword $(subst -, ,$*)).sby \
+		$(word 2,$(subst -, ,$*)) > /dev/null || \
+		{ grep -E "summary|DONE|ERROR" $(FORMAL_DIR)/$*/logfile.txt; exit 1; }
+	@grep -E "DONE|Elapsed clock" $(FORMAL_DIR)/$*/logfile.txt
 
 # mutants of the units whose own tests pass
 MUTANT_UNITS ?= sb grp

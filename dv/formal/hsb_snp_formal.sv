@@ -1,0 +1,170 @@
+`include "hsb_defs.vh"
+
+module hsb_snp_formal #(
+    parameter GROUP_LINES = 2,
+    parameter LINE_BITS   = 2,
+    parameter TXN_ID_BITS = 2
+) (
+    input wire clk,
+    input wire rst,
+    input wire m_snp_valid,
+    input wire [1:0] m_snp_opcode,
+    input wire [LINE_BITS-1:0] m_snp_short,
+    input wire m_srsp_ready,
+    input wire l1_snp_ready,
+    input wire respond_data,
+    input wire lock_now,
+    input wire [LINE_BITS-1:0] lock_short,
+    input wire grp_l1_unlock,
+    input wire mshr_snp_ack_valid,
+    input wire [TXN_ID_BITS-1:0] mshr_snp_ack_id,
+    input wire mshr_snp_obq_high
+);
+
+  localparam SLOT_BITS = $clog2(GROUP_LINES);
+  localparam LINES = 1 << LINE_BITS;
+
+  wire m_snp_ready;
+  wire m_srsp_valid;
+  wire [1:0] m_srsp_opcode;
+  wire [LINE_BITS-1:0] m_srsp_id;
+  wire snp_l1_valid;
+  wire snp_l1_replay;
+  wire [1:0] snp_l1_opcode;
+  wire [41:0] snp_l1_line;
+  wire [LINE_BITS-1:0] snp_l1_id;
+  wire [SLOT_BITS-1:0] snp_l1_slot;
+  wire snp_park_empty;
+
+  // abstract maintenance pipeline: M1 decides on the lock flops, M2 reports
+  reg [LINES-1:0] locked_reg;
+  reg m1_valid_reg;
+  reg m1_replay_reg;
+  reg [1:0] m1_opcode_reg;
+  reg [LINE_BITS-1:0] m1_line_reg;
+  reg [SLOT_BITS-1:0] m1_slot_reg;
+  reg res_valid_reg;
+  reg [1:0] res_action_reg;
+  reg res_replay_reg;
+  reg [1:0] res_opcode_reg;
+  reg [LINE_BITS-1:0] res_line_reg;
+  reg [SLOT_BITS-1:0] res_slot_reg;
+  reg [1:0] m1_action;
+
+  always @* begin
+    if (locked_reg[m1_line_reg])
+      m1_action = m1_opcode_reg == `HSB_SNP_UNIQUE_PREFETCH ? `HSB_SACT_NACK : `HSB_SACT_PARK;
+    else m1_action = respond_data ? `HSB_SACT_RESP_DATA : `HSB_SACT_RESP;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      locked_reg <= 0;
+      m1_valid_reg <= 1'b0;
+      res_valid_reg <= 1'b0;
+    end else begin
+      if (grp_l1_unlock) locked_reg <= 0;
+      else if (lock_now) locked_reg[lock_short] <= 1'b1;
+      m1_valid_reg <= snp_l1_valid && l1_snp_ready;
+      res_valid_reg <= m1_valid_reg;
+    end
+    m1_replay_reg <= snp_l1_replay;
+    m1_opcode_reg <= snp_l1_opcode;
+    m1_line_reg <= snp_l1_line[LINE_BITS-1:0];
+    m1_slot_reg <= snp_l1_slot;
+    res_action_reg <= m1_action;
+    res_replay_reg <= m1_replay_reg;
+    res_opcode_reg <= m1_opcode_reg;
+    res_line_reg <= m1_line_reg;
+    res_slot_reg <= m1_slot_reg;
+  end
+
+  hsb_snp #(
+      .GROUP_LINES  (GROUP_LINES),
+      .SNOOP_ID_BITS(LINE_BITS),
+      .TXN_ID_BITS  (TXN_ID_BITS)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .m_snp_valid       (m_snp_valid),
+      .m_snp_ready       (m_snp_ready),
+      .m_snp_opcode      (m_snp_opcode),
+      .m_snp_id          (m_snp_short),
+      .m_snp_line        ({{(42 - LINE_BITS) {1'b0}}, m_snp_short}),
+      .m_srsp_valid      (m_srsp_valid),
+      .m_srsp_ready      (m_srsp_ready),
+      .m_srsp_opcode     (m_srsp_opcode),
+      .m_srsp_id         (m_srsp_id),
+      .m_srsp_state      (),
+      .snp_l1_valid      (snp_l1_valid),
+      .snp_l1_replay     (snp_l1_replay),
+      .snp_l1_opcode     (snp_l1_opcode),
+      .snp_l1_line       (snp_l1_line),
+      .snp_l1_id         (snp_l1_id),
+      .snp_l1_slot       (snp_l1_slot),
+      .l1_snp_ready      (l1_snp_ready),
+      .l1_snp_res_valid  (res_valid_reg),
+      .l1_snp_res_action (res_action_reg),
+      .l1_snp_res_state  (`HSB_FINAL_I),
+      .l1_snp_res_replay (res_replay_reg),
+      .l1_snp_res_id     (res_line_reg),
+      .l1_snp_res_opcode (res_opcode_reg),
+      .l1_snp_res_line   ({{(42 - LINE_BITS) {1'b0}}, res_line_reg}),
+      .l1_snp_res_slot   (res_slot_reg),
+      .grp_l1_unlock     (grp_l1_unlock),
+      .snp_park_empty    (snp_park_empty),
+      .mshr_snp_ack_valid(mshr_snp_ack_valid),
+      .mshr_snp_ack_id   (mshr_snp_ack_id),
+      .snp_mshr_ack_ready(),
+      .mshr_snp_obq_high (mshr_snp_obq_high),
+      .l1_notice_valid   (1'b0),
+      .l1_notice_line    (42'd0),
+      .s_notice_valid    (),
+      .s_notice_line     (),
+      .snp_ev_park       (),
+      .snp_ev_nack       (),
+      .snp_err           ()
+  );
+
+  // home side: one snoop per line until its answer, the snoop id names the line
+  reg started_reg = 1'b0;
+  reg [LINES-1:0] snooped_reg;
+  reg phase_reg;
+
+  wire answer = m_srsp_valid && m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+    if (rst) begin
+      snooped_reg <= 0;
+      phase_reg <= 1'b0;
+    end else begin
+      if (answer) snooped_reg[m_srsp_id] <= 1'b0;
+      if (m_snp_valid && m_snp_ready) snooped_reg[m_snp_short] <= 1'b1;
+      if (grp_l1_unlock) phase_reg <= 1'b0;
+      else if (lock_now) phase_reg <= 1'b1;
+    end
+  end
+
+  always @* begin
+    if (!started_reg) assume (rst);
+    assume (!m_snp_valid || !snooped_reg[m_snp_short]);
+    assume (m_snp_opcode != 2'd3);
+
+    // a lock phase takes at most a group of lines and starts with the parking buffer empty
+    assume (!lock_now || $countones(locked_reg) < GROUP_LINES && (phase_reg || snp_park_empty));
+    assume (!(lock_now && m1_valid_reg));
+  end
+
+  // responses drain at once, which keeps the bounded proof deep enough to refill the slots
+  always @* assume (m_srsp_ready && !mshr_snp_ack_valid);
+
+  always @* begin
+    if (!rst) begin
+      snp_no_overflow : assert (!(res_valid_reg && res_action_reg == `HSB_SACT_PARK &&
+                                  !res_replay_reg && !dut.free_any));
+      snp_no_error : assert (!dut.result_error);
+    end
+  end
+
+endmodule

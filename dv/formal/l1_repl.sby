@@ -1,0 +1,19 @@
+[options]
+timeout 300
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I rtl --top hsb_l1_repl_formal rtl/hsb_l1_repl.v hsb_l1_repl_formal.sv
+prep -top hsb_l1_repl_formal
+flatten
+techmap t:$shiftx
+opt -fast
+setundef -anyseq
+
+[files]
+rtl/hsb_defs.vh ../../rtl/hsb_defs.vh
+rtl/hsb_l1_repl.v ../../rtl/hsb_l1_repl.v
+hsb_l1_repl_formal.sv
