@@ -99,7 +99,8 @@ formal:
 	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%:
-	cd dv/formal && sby -f -d $(FORMAL_DIR)/$* $(firstword $(subst -, ,$*)).sby \
+	@echo "proof $*"
+	@cd dv/formal && sby -f -d $(FORMAL_DIR)/$* $(firstword $(subst -, ,$*)).sby \
 		$(word 2,$(subst -, ,$*)) > /dev/null || \
 		{ grep -E "summary|DONE|ERROR" $(FORMAL_DIR)/$*/logfile.txt; exit 1; }
 	@grep -E "DONE|Elapsed clock" $(FORMAL_DIR)/$*/logfile.txt

@@ -543,6 +543,184 @@ figures in the large build are 1,566 and 1,892 cycles (``reconfig_time_1``
 and ``_3``), and in the small build 978 cycles. The largest snoop answer age
 that the snoop checker reported over these runs was 8 cycles.
 
+Formal
+------
+
+``make formal`` proves properties of single units with SymbiYosys at small
+parameter sizes. Each proof in ``dv/formal`` is a wrapper that instantiates the
+unit, drives its inputs freely within the assumptions below and checks
+immediate assertions, because the Yosys front end takes no implication or
+sequence. History that a property needs, such as the previous head item, the
+rank of every lock of the phase or a reference queue, is kept in registers of
+the wrapper. The same properties are asserted as concurrent SVA in the bound
+checkers, so the unit and top-level tests check them in Verilator. The proofs
+run ``JOBS`` at a time in ``$(BUILD)/formal``, each with a limit of 600 s. A
+failed, undecided or timed-out proof fails the target. The four hsb_sb
+properties are proved one a run, which takes less time than all four
+together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit and sizes
+     - proof
+     - checker assertion
+   * - No two lines of the head group share a rank under the modulus of its
+       epoch (DR1).
+     - hsb_sb: 4 entries, 2 lanes, groups of up to 3 lines, 4 line addresses,
+       modulus 1 or 2
+     - abc pdr, full
+     - ``a_group_rank``
+   * - The head group holds 1 to ``GROUP_LINES`` lines.
+     - hsb_sb: 4 entries, 2 lanes, groups of up to 3 lines, 8 line addresses,
+       modulus 1 to 4
+     - abc pdr, full
+     - ``a_group_size``
+   * - Every entry of the head group is valid, sealed, a line entry and of the
+       group's epoch, so no store merges across epochs.
+     - hsb_sb, as above
+     - abc pdr, full
+     - ``a_group_entries``
+   * - The valid entries are exactly the accepted transfers that did not
+       merge, less the entries that the drain freed (nothing lost or
+       duplicated).
+     - hsb_sb, as above
+     - abc pdr, full
+     - ``a_entries_balance``
+   * - Every lock ranks above every earlier lock of the phase that was not
+       squashed.
+     - hsb_grp: 4 SB entries, groups of 2 lines, 4 line addresses, 4 ranks
+     - abc bmc3, bounded, depth 16
+     - ``a_lock_ascending``
+   * - Every lock names a line of the head item, and the head item stays
+       until the unlock, so one group holds locks.
+     - hsb_grp, as above
+     - abc bmc3, bounded, depth 16
+     - ``a_lock_head_item``
+   * - The first lock of a phase is presented only after a cycle with the
+       parking buffer empty (DR2).
+     - hsb_grp, as above
+     - abc bmc3, bounded, depth 16
+     - ``a_lock_park_empty``
+   * - No lock phase starts for an item of the held epoch.
+     - hsb_grp, as above
+     - abc bmc3, bounded, depth 16
+     - ``a_lock_hold``
+   * - Entries move to the SB in program order, committed only, each once and
+       never after a flush.
+     - hsb_sq: 4 entries, 2 lanes
+     - abc pdr, full
+     - the transfer assertions of ``hsb_sq_checker``
+   * - Exactly the entries from the head up to the tail are valid, including
+       after a flush in the cycle of a commit or an allocation.
+     - hsb_sq, as above
+     - abc pdr, full
+     - "valid entries differ from the queue window"
+   * - Snoop lines leave the outbound queue whole, in push order and with
+       their own data.
+     - hsb_mshr_obq: 4 lines
+     - abc pdr, full
+     - ``a_obq_order``, ``a_obq_whole_line``
+   * - A write answered with PSLVERR changes no register, starts no change and
+       raises no seal request. A change in progress goes on by itself only.
+     - hsb_cfg: small build
+     - abc pdr, full
+     - the refused-write assertions of ``hsb_cfg_checker``
+   * - The victim is a candidate way (enabled, not locked, not pinned), one is
+       found whenever a candidate exists, and an invalid candidate is taken
+       first (DR4).
+     - hsb_l1_repl: 8 ways, 2 sets
+     - abc pdr, full
+     - ``a_repl_candidate``, ``a_repl_found``, ``a_repl_invalid_first``
+   * - A new snoop parks only with a free slot and never meets a parked line,
+       so the parking buffer never overflows (DR2).
+     - hsb_snp: 2 slots, 4 line addresses
+     - abc bmc3, bounded, depth 12
+     - "parking buffer overflow", "a new snoop met a parked line"
+
+Every proof passed. ``make formal JOBS=4`` took 4 min 18 s on a shared
+machine with a load of about 15, and the longest proof, the rank rule of
+hsb_sb, took 256 s of it.
+
+Assumptions
+~~~~~~~~~~~
+
+Every proof starts in reset, and reset may come again at any time. The other
+assumptions follow the unit interfaces of the microarchitecture and are the
+only limits on the inputs.
+
+hsb_sb:
+
+* Lane 1 is valid only with lane 0. Kinds are store, fence and AMO.
+* No transfer is offered while an AMO is in the SB, and an AMO on lane 0 has
+  nothing beside it.
+* ``grp_sb_done`` comes only with a head item, and the lock-time merge names
+  an entry of the head item that is not a fence.
+* ``cfg_mode`` is never 3. ``cfg_epoch`` advances by one, together with
+  ``cfg_seal_req`` and only after a cycle without old-epoch entries.
+  ``cfg_narrow`` rises only with a new epoch, and ``cfg_rank_bits`` changes
+  only while ``cfg_narrow`` is high in that cycle and the one before.
+* Stores are 8 bytes with zero data, and the drain timer is below 4. Data and
+  forwarding are outside these proofs.
+
+hsb_grp:
+
+* ``cfg_rank_bits`` keeps one value over the run, and items are line groups.
+* A shown item has 1 to ``GROUP_LINES`` lines of distinct rank, which is the
+  hsb_sb property above. The head item and the next group hold until
+  ``grp_sb_done``, when the next group becomes the head, and their entries
+  keep their lines.
+* The maintenance pipeline is a model: a request reports two cycles after it
+  is taken. A probe reports owned or not owned. A lock reports squashed while
+  a failed lock of the same pass is in force, and otherwise locked, failed in
+  S or failed in I. Merge data follows a lock that needs data, and an
+  install, in the next cycle. An install or a failed install comes only for a
+  taken ordered request, in a cycle in which the pipeline takes no request
+  from hsb_grp.
+* Ready, grants, fills, the L2 request and response channels, the hold and
+  the parking state are free.
+
+hsb_sq: allocation only with ``s_alloc_ready``, lane 1 only with lane 0 for
+allocation, commit and SB ready, commits in order for allocated entries that
+are not yet committed (a store or AMO only after both execution writes),
+execution writes only for such entries, and a flush index at or after the
+entries committed in that cycle and at or before the tail. Each allocation
+writes a serial number as its address.
+
+hsb_mshr_obq: lane b pushes only with lane a, the queue is pushed only with
+room for the lines, and a write-back request holds until ``wb_done``.
+
+hsb_cfg: APB accesses follow a setup cycle and hold their request through the
+access. ``sb_old_epoch``, ``l1_walk_done`` and the error inputs are free.
+
+hsb_l1_repl: none.
+
+hsb_snp:
+
+* The home node sends one snoop per line until it is answered, and the snoop
+  id names the line.
+* Locks are a set of at most ``GROUP_LINES`` lines, cleared by the unlock,
+  and the first lock of a phase comes only with the parking buffer empty,
+  which is the hsb_grp property above.
+* The maintenance pipeline decides in M1 on the lock set and reports in M2. A
+  snoop to a locked line parks, a SnpUniquePrefetch to one is Nacked, and
+  other snoops are answered. No lock is taken in the cycle in which a snoop is
+  in M1.
+* ``m_srsp_ready`` is high and no CompAck is waiting, so responses leave at
+  once.
+
+Each proof fails on a one-line fault in a copy of its unit: the lane 0 rank
+conflict tied low in hsb_sb (DR1 property, step 4), the configuration change
+left out of the early seal in hsb_sb (step 5), the rank dropped from the lock
+choice in hsb_grp (step 4), the parking test dropped from the first lock in
+hsb_grp (step 10), the flush left out for entries allocated in its cycle in
+hsb_sq (step 2), the commit test dropped from the transfer in hsb_sq
+(step 2), the head pointer wrapped one entry early in hsb_mshr_obq (step 11),
+a refused write accepted in hsb_cfg (step 5), the tree walk forced right in
+hsb_l1_repl, and the in-flight park result and the unlock dropped from
+``snp_park_empty`` (step 8).
+
 Running
 -------
 

@@ -5,7 +5,7 @@ epoch
 held
 
 [options]
-timeout 300
+timeout 600
 mode prove
 
 [engines]

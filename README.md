@@ -104,7 +104,8 @@ the same RTL with the overrides in the Makefile (`G_small`).
 runs it and then runs `make mutants` (the rows of hsb_sb and hsb_grp in
 `dv/mutants/mutants.tsv`). `make model` runs the Murphi models, outside CI.
 `make synth` synthesizes and times the block with the OpenROAD flow that
-`FLOW_HOME` names, also outside CI.
+`FLOW_HOME` names, also outside CI. `make formal` runs the SymbiYosys proofs
+in `dv/formal` (see the verification document, section "Formal").
 
 ## Measured results
 
@@ -200,7 +201,13 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   the path from it through hsb_fwd to the miss accept in hsb_mshr, added up
   from unit figures, has about 700 ps of slack at the slow corner; it has not
   been timed whole.
-- The coverage and formal targets do not exist yet.
+- The coverage target does not exist yet.
+- The proofs of `make formal` run at small sizes only. The hsb_grp proofs
+  are bounded at depth 16 and the hsb_snp parking proof at depth 12, because
+  neither a full proof nor a deeper bound finished within five minutes. No proof covers the answer time of a
+  parked snoop after the unlock, or the lock rules of hsb_l1 (a locked line
+  is never evicted, downgraded or supplied), which only the bound checkers
+  assert in simulation.
 - Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
   the table because their lines are gone after the sequencer and SB rewrites.
   A run of every row against the current RTL, through a faster ccache-based
