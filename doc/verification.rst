@@ -856,3 +856,7 @@ Not covered
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
 * Functional coverage beyond the counters printed in each log.
+* Full proofs of hsb_grp and hsb_snp, whose proofs are bounded, a proof of
+  the answer time of a parked snoop after the unlock, and a proof of the lock
+  rules of hsb_l1 (a locked line is never evicted, downgraded or supplied),
+  which only its bound checker asserts.
