@@ -711,15 +711,16 @@ hsb_snp:
   once.
 
 Each proof fails on a one-line fault in a copy of its unit: the lane 0 rank
-conflict tied low in hsb_sb (DR1 property, step 4), the configuration change
-left out of the early seal in hsb_sb (step 5), the rank dropped from the lock
-choice in hsb_grp (step 4), the parking test dropped from the first lock in
-hsb_grp (step 10), the flush left out for entries allocated in its cycle in
-hsb_sq (step 2), the commit test dropped from the transfer in hsb_sq
-(step 2), the head pointer wrapped one entry early in hsb_mshr_obq (step 11),
-a refused write accepted in hsb_cfg (step 5), the tree walk forced right in
-hsb_l1_repl, and the in-flight park result and the unlock dropped from
-``snp_park_empty`` (step 8).
+conflict tied low in hsb_sb (DR1 property, step 4), the seal request and the
+configuration change left out of the early seal in hsb_sb (epoch property,
+step 4), lane 1 left out of the entry count in hsb_sb (balance property,
+step 4), the rank dropped from the lock choice in hsb_grp (step 4), the
+parking test dropped from the first lock in hsb_grp (step 3), the flush left
+out for entries allocated in its cycle in hsb_sq (step 2), the commit test
+dropped from the transfer in hsb_sq (step 2), the head pointer wrapped one
+entry early in hsb_mshr_obq (step 9), a refused write accepted in hsb_cfg
+(step 5), the tree walk forced right in hsb_l1_repl, and the in-flight park
+result and the unlock dropped from ``snp_park_empty`` (step 8).
 
 Running
 -------
