@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test coverage mutants model synth clean
+.PHONY: all lint elab test coverage formal mutants model synth clean
 
 all: lint elab test
 
@@ -107,6 +107,22 @@ coverage:
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/coverage.dat
 	$(PYTHON) dv/coverage/report.py $(COV_DIR)/coverage.dat --exclude dv/coverage/exclusions.txt \
 		--known dv/coverage/known_misses.txt --checkers dv/checkers
+
+# proofs at small sizes, each a sby file in dv/formal with an optional task after a dash
+
+FORMAL_PROOFS := sb-rank sb-size sb-epoch sb-held grp sq mshr_obq cfg l1_repl snp
+FORMAL_DIR = $(abspath $(BUILD))/formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	@echo "proof $*"
+	@cd dv/formal && sby -f -d $(FORMAL_DIR)/$* $(firstword $(subst -, ,$*)).sby \
+		$(word 2,$(subst -, ,$*)) > /dev/null || \
+		{ grep -E "summary|DONE|ERROR" $(FORMAL_DIR)/$*/logfile.txt; exit 1; }
+	@grep -E "DONE|Elapsed clock" $(FORMAL_DIR)/$*/logfile.txt
 
 # mutants of the units whose own tests pass
 MUTANT_UNITS ?= sb grp

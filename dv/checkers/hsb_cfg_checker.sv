@@ -35,7 +35,8 @@ module hsb_cfg_checker #(
     input logic change_done_reg,
     input logic change_start,
     input logic [3:0] rank_target_reg,
-    input logic ways_dropped_many
+    input logic ways_dropped_many,
+    input logic [L1_WAYS+9+$clog2(L1_WAYS)-1:0] change_target
 );
 
   logic setup;
@@ -89,6 +90,10 @@ module hsb_cfg_checker #(
       cfg_epoch
   ) && !cfg_seal_req)
   else $error("hsb_cfg: refused write changed the configuration");
+
+  // including the recorded target of a change, which a change in progress keeps
+  assert property (@(posedge clk) disable iff (rst) write_refused |=> $stable(change_target))
+  else $error("hsb_cfg: refused write changed the recorded change");
 
   assert property (@(posedge clk) disable iff (rst) write_refused && !busy |=> $stable(
       cfg_narrow
@@ -242,5 +247,6 @@ bind hsb_cfg hsb_cfg_checker #(
     .change_done_reg(change_done_reg),
     .change_start   (change_start),
     .rank_target_reg(rank_target_reg),
-    .ways_dropped_many(ways_dropped_many)
+    .ways_dropped_many(ways_dropped_many),
+    .change_target  ({way_enable_reg, rank_cap_reg, rank_target_reg, walk_needed_reg, walk_way_reg})
 );
