@@ -480,8 +480,16 @@ stores the snoop in a free slot (``GROUP_LINES`` slots). On
 with ``snp_l1_replay`` and its slot, and its slot is freed on its result.
 ``snp_park_empty`` is high when no slot is used and no replay is pending;
 ``hsb_grp`` starts a lock phase or an AMO only then. ``hsb_snp`` owns
-``m_srsp``: snoop responses first, then CompAcks from ``hsb_mshr``
-(``mshr_snp_ack_*``). It also registers the notices onto ``s_notice_*``.
+``m_srsp``. Snoop responses go first, and a CompAck from ``hsb_mshr``
+(``mshr_snp_ack_*``) goes when no response is queued. A waiting CompAck may
+also go ahead of queued responses, but at most once in 16 cycles, so it adds
+at most one cycle to the answer time of any snoop. Without that turn a
+response queue held up by ``m_srsp_ready`` never empties under a snoop storm,
+the CompAck waits, and meanwhile the home keeps the line serialized and the
+MSHR stays busy, which stretched the drain of a change by hundreds of cycles.
+A response or CompAck that is offered stays on the channel until it is
+taken.
+``hsb_snp`` also registers the notices onto ``s_notice_*``.
 
 MSHRs and write-back buffers
 ----------------------------

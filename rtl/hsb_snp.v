@@ -71,6 +71,8 @@ module hsb_snp #(
   localparam LIMIT_BITS = 4;
   localparam RSP_DEPTH = SNOOP_LIMIT;
   localparam RSP_PTR_BITS = 3;
+  localparam GAP_BITS = 4;
+  localparam [GAP_BITS-1:0] ACK_GAP = {GAP_BITS{1'b1}};
 
   localparam SLOT_FREE = 2'd0;
   localparam SLOT_PARKED = 2'd1;
@@ -304,6 +306,8 @@ module hsb_snp #(
 
   // response channel
   reg                      ack_hold_reg;
+  reg                      rsp_hold_reg;
+  reg  [     GAP_BITS-1:0] ack_gap_reg;
   wire                     ack_select;
   wire [SNOOP_ID_BITS-1:0] ack_id;
 
@@ -315,8 +319,13 @@ module hsb_snp #(
     end
   endgenerate
 
-  // a compack that was shown and not taken stays ahead of later responses
-  assign ack_select = (ack_hold_reg && mshr_snp_ack_valid) || rsp_count_reg == 0;
+  // A compack that was shown and not taken stays ahead of later responses. A waiting compack
+  // may also go ahead of queued responses at most once in 16 cycles, because under backpressure
+  // the response queue may never empty, and the home keeps the line and the mshr stays busy
+  // until the compack arrives. The gap keeps the delay to any snoop answer to one cycle.
+  wire ack_turn = ack_gap_reg == {GAP_BITS{1'b0}} && !rsp_hold_reg;
+  assign ack_select = (ack_hold_reg && mshr_snp_ack_valid)
+      || (ack_turn && mshr_snp_ack_valid) || rsp_count_reg == 0;
   assign rsp_pop = !rst && !ack_select && m_srsp_ready;
   assign snp_mshr_ack_ready = !rst && ack_select && m_srsp_ready;
 
@@ -328,6 +337,17 @@ module hsb_snp #(
   always @(posedge clk) begin
     if (rst) ack_hold_reg <= 1'b0;
     else ack_hold_reg <= ack_select && mshr_snp_ack_valid && !m_srsp_ready;
+  end
+
+  always @(posedge clk) begin
+    if (rst) rsp_hold_reg <= 1'b0;
+    else rsp_hold_reg <= !ack_select && m_srsp_valid && !m_srsp_ready;
+  end
+
+  always @(posedge clk) begin
+    if (rst) ack_gap_reg <= {GAP_BITS{1'b0}};
+    else if (snp_mshr_ack_ready && mshr_snp_ack_valid && rsp_count_reg != 0) ack_gap_reg <= ACK_GAP;
+    else if (ack_gap_reg != {GAP_BITS{1'b0}}) ack_gap_reg <= ack_gap_reg - 1'b1;
   end
 
   // notices and events
