@@ -128,8 +128,6 @@ DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 4;/  LINES: 5;/'
 WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
 	-e 's/^  GROUPS: true;/  GROUPS: false;/'
 NO_LIVENESS := -e '/^liveness/,$$d'
-EARLY_WALK := -e 's/^  WALK: true;/  WALK: false;/' -e 's/^  EARLY_WALK: false;/  EARLY_WALK: true;/' \
-	-e 's/^  GROUP_CHOICES: 3;/  GROUP_CHOICES: 1;/'
 
 model:
 	@mkdir -p $(MODEL_DIR)
@@ -147,9 +145,6 @@ model:
 		-e 's/^  GROUP_CHOICES: 3;/  GROUP_CHOICES: 1;/' -e 's/^  WALK: true;/  WALK: false;/' \
 		$(NO_LIVENESS))
 	$(call model_pass,maint_walk,hsb_maint.m,$(WALK_START))
-	$(call model_pass,maint_early,hsb_maint.m,$(EARLY_WALK))
-	$(call model_fail,maint_early_old,hsb_maint.m,$(EARLY_WALK) \
-		-e 's/^  EARLY_STEP_SKIPS_HELD: true;/  EARLY_STEP_SKIPS_HELD: false;/',walk meets a locked)
 	$(call model_fail,maint_walk_old,hsb_maint.m,$(WALK_START) \
 		-e 's/^  WALK_WAITS_IN_PIPELINE: false;/  WALK_WAITS_IN_PIPELINE: true;/',liveness property)
 	$(call model_fail,maint_slot,hsb_maint.m,$(NO_LIVENESS) \

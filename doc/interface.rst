@@ -725,11 +725,7 @@ An accepted write to WAY_ENABLE or RANK_CAP starts a change, and STATUS bit 0
    narrow mode (STATUS bit 2) at once.
 3. Groups of the old epoch drain under the old M, using every way that was
    enabled before the write. A new-epoch group may prefetch, but it starts its
-   lock phase, and an AMO starts, only after the change is done. If the write
-   disables a way, the block may already evict lines of that way while the
-   old epoch drains (a WriteBack for a dirty line, and a notice for every
-   line), but never a locked or pinned line. The way stays usable, and a fill
-   chooses it only when no other way can take the line.
+   lock phase, and an AMO starts, only after the change is done.
 4. When the SB holds no old-epoch entry, the new way mask and the new M take
    effect (STATUS bits 11:8 show the new M). If the write disabled a way, the
    way walk starts: it visits every set of that way, writes back each dirty

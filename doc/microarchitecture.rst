@@ -96,11 +96,7 @@ Configuration signals
        phase and no AMO for an item whose epoch equals ``cfg_epoch``
    * - ``cfg_walk_valid``, ``cfg_walk_way``
      - level: walk every set of way ``cfg_walk_way``; held until
-       ``l1_walk_done``, then dropped in the next cycle. ``cfg_walk_way`` is
-       valid from the cycle after the write
-   * - ``cfg_prewalk_valid``
-     - level: high in the drain state of a change that disables a way; the
-       early walk of ``cfg_walk_way`` runs while it is high
+       ``l1_walk_done``, then dropped in the next cycle
    * - ``sb_old_epoch`` (from ``hsb_sb``)
      - some valid SB entry carries an epoch other than ``cfg_epoch``
    * - ``l1_walk_done`` (from ``hsb_l1``)
@@ -313,8 +309,7 @@ one in-order pipeline in ``hsb_l1`` with its own tag copy. One operation
 enters a cycle, chosen by priority: a snoop from ``hsb_snp`` (new or
 replayed), then a fill from ``hsb_mshr`` or a step of the way walk, then a
 request from ``hsb_grp``. A fill and a walk step take turns: a walk step that
-lost a slot to a fill enters ahead of the next fill. A step of the early walk
-(see `Early walk`_) comes after all of them. A requester holds its
+lost a slot to a fill enters ahead of the next fill. A requester holds its
 valid and payload until ready.
 
 * M0: the operation is chosen; its set's tags are read.
@@ -384,9 +379,7 @@ port wins). A granted line is written and its state becomes M. A
 Replacement chooses among the enabled ways that are neither locked nor
 pinned, and, for a fill that carries no write-back buffer, not dirty (tree
 pseudo-LRU, updated on fills and hits of the maintenance pipeline). Invalid
-ways are taken first. While ``cfg_prewalk_valid`` is high the way being
-disabled is taken only when no other way qualifies, so the lines that the
-early walk has removed are not brought back into it. A fill that finds no such way completes without
+ways are taken first. A fill that finds no such way completes without
 allocating and raises a notice. Its loads have already been answered.
 
 A fill can find its line already present. An ownership prefetch or an
@@ -438,36 +431,6 @@ locked or pinned. The checker of ``hsb_l1`` asserts that, and also that no
 fill installs a new line in the walked way, that no set is walked twice, that
 every dirty step carries a buffer, and that the way holds no valid line when
 ``l1_walk_done`` pulses.
-
-Early walk
-~~~~~~~~~~
-
-The drain of the old epoch and the walk overlap. While ``cfg_prewalk_valid``
-is high the walker makes one pass over the sets of ``cfg_walk_way`` with its
-own pending bits, and each early step evicts the line of that way like a
-victim (write-back if dirty, invalidation and notice). The way stays in
-``cfg_way_enable`` during the pass, so an old-epoch group can still use it.
-An early step differs from a step of the walk proper in these ways:
-
-* A set is skipped, and dropped from the pass, when the set index of any SB
-  entry equals it, because the line there may belong to an old-epoch group.
-  Lines of new-epoch groups are covered by the same rule.
-* In M1 the step leaves the line alone when it is locked or pinned, or when
-  it is dirty and the step holds no buffer. The pass does not return to such
-  a set.
-* A step enters the pipeline only in a cycle in which no snoop, fill or
-  request of ``hsb_grp`` is offered, so it never delays a lock op.
-* The pass does not raise ``l1_mshr_walk_claim``. It takes a buffer only while
-  fewer than half of the write-back buffers are active, and in a cycle in
-  which an ordinary fill reserves a buffer the fill goes first
-  (``mshr_l1_walk_spare_valid`` is low), so prefetch fills of the drain keep
-  buffers for their dirty victims.
-
-A buffer held at the end of the pass passes to the walk proper. The walk
-proper still starts with every set pending, and drops the sets that the pass
-emptied in its second cycle, so the pass only shortens it. A write-back
-started by the pass is an ordinary write-back and can finish after the
-change is done.
 
 Snoop handling
 --------------

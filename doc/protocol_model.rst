@@ -55,12 +55,6 @@ rule only in the counterexample configurations.
      - false: a walk step enters only with its write-back buffer reserved
      - true: a walk step enters without one and waits in M1 for it
    * - pipeline
-     - ``EARLY_STEP_SKIPS_HELD``
-     - true: an early walk step leaves a locked or pinned line, and a dirty
-       line without a buffer, alone
-     - false: an early step acts on the line as a step of the walk proper
-       does
-   * - pipeline
      - ``FILL_TAKES_TWO_SLOTS``
      - true: nothing enters M0 in the cycle after a fill
      - false: an operation may enter right behind a fill
@@ -280,13 +274,6 @@ and no group starts after it, because with one way left a two-line group of
 one set has no legal rank order. While it runs, fills and replacement no
 longer choose way 1, and load misses and snoops go on.
 
-An early walk step models one step of the pass that runs while the old epoch
-drains. It can be requested in any phase of the group, and way 1 stays
-enabled. It enters only when no other operation enters, and reserves the
-ordinary buffer if it is free. In M1 it evicts the line of way 1 like a walk
-step, except that it leaves the line alone when it is locked or pinned, or
-dirty with no buffer reserved.
-
 .. list-table:: Configurations of the pipeline model
    :header-rows: 1
 
@@ -310,12 +297,6 @@ dirty with no buffer reserved.
      - 1 load miss, one walk
      - 2 a run
      - both ways hold dirty lines (0 and 1)
-     - safety and liveness, no snoop answer limit
-   * - early
-     - 1 (the group of lines 0 and 1, or a load miss), and one early walk
-       step at any time, no walk
-     - 2 a run
-     - empty
      - safety and liveness, no snoop answer limit
 
 The answer limit needs one age counter in the state. Only one snoop at a time
@@ -394,16 +375,6 @@ model.
      - 10 s
      - liveness violated in a state 8 cycles from the start, from which
        the empty state cannot be reached (test case M5)
-   * - early
-     - none
-     - 118,736
-     - 110 s
-     - no error, liveness holds
-   * - early, old rule
-     - ``EARLY_STEP_SKIPS_HELD: false``
-     - 21,891
-     - 4 s
-     - "walk meets a locked or pinned way" after 15 cycles (test case M6)
    * - no empty slot after a fill
      - ``FILL_TAKES_TWO_SLOTS: false``, no liveness
      - 6,994
@@ -414,11 +385,7 @@ The latency configuration with the walk allowed passed by hand with
 1,048,658 states in 354 s, over the budget, so ``make model`` runs it without
 the walk. With the walk-old switch and the answer limit checked, the trace of
 M5 stops earlier as a late snoop answer. ``PARK_SEES_UNLOCK: false`` is not
-run by ``make model``, and its case M2 comes from analysis. The early
-configurations were added after that run and were timed by themselves. The
-early configuration with all three group choices and the walk proper passed
-by hand with 481,762 states in 468 s, over the budget, so ``make model`` runs
-it with one group choice and without the walk proper.
+run by ``make model``, and its case M2 comes from analysis.
 
 Rules decided in the models
 ---------------------------
@@ -490,9 +457,6 @@ specification or the microarchitecture are marked new.
    does not take the free buffer. A walk step that waits inside the pipeline
    for a buffer blocks the snoop whose answer frees that buffer (test case
    M5).
-#. New: a step of the early walk, which runs while a lock phase may be in
-   progress, leaves a locked or pinned line alone, and a dirty line when it
-   holds no buffer. Otherwise it evicts a locked line (test case M6).
 
 What the models leave out
 -------------------------
@@ -643,13 +607,3 @@ modelling but not reached by a model run within the time limit.
        a buffer is free. Both snoops are answered within 12 cycles, A with
        SnpRespData I from the buffer, the write-back of A arrives cancelled,
        then the walk writes back B and the change reports done.
-   * - M6
-     - model
-     - One block. A group {X, Y} of the old epoch has locked X, which sits
-       in way 7 of its set, and firmware disables way 7. The early walk
-       reaches that set while the lock phase waits for Y.
-     - The early step leaves X locked and in place, the group writes and
-       unlocks, and the walk proper then writes X back and the change
-       reports done. In the RTL the SB-set rule keeps the step away from
-       X's set, so the M1 rule is a second guard that the assertion of
-       ``hsb_l1`` checks on every run.

@@ -40,7 +40,6 @@ module hsb_cfg #(
     output wire                        cfg_seal_req,
     output wire                        cfg_lock_hold,
     output wire                        cfg_walk_valid,
-    output wire                        cfg_prewalk_valid,
     output wire [ $clog2(L1_WAYS)-1:0] cfg_walk_way,
 
     // change progress
@@ -353,7 +352,6 @@ module hsb_cfg #(
   assign cfg_seal_req = seal_req_reg;
   assign cfg_lock_hold = busy;
   assign cfg_walk_valid = walk_valid_reg;
-  assign cfg_prewalk_valid = change_state_reg == CHANGE_DRAIN && walk_needed_reg;
   assign cfg_walk_way = walk_way_reg;
 
 endmodule

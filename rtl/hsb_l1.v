@@ -8,17 +8,14 @@ module hsb_l1 #(
     parameter GROUP_LINES   = 16,
     parameter WB_BUFFERS    = 8,
     parameter SNOOP_ID_BITS = 8,
-    parameter BULK_PORTS    = 4,
-    parameter SB_ENTRIES    = 32
+    parameter BULK_PORTS    = 4
 ) (
     input  wire                       clk,
     input  wire                       rst,
     input  wire [        L1_WAYS-1:0] cfg_way_enable,
     input  wire                       cfg_walk_valid,
-    input  wire                       cfg_prewalk_valid,
     input  wire [$clog2(L1_WAYS)-1:0] cfg_walk_way,
     output wire                       l1_walk_done,
-    input  wire [  42*SB_ENTRIES-1:0] sb_entry_line,
 
     // load lookups
     input  wire [                LOAD_PORTS-1:0] fwd_l1_tag_valid,
@@ -151,7 +148,6 @@ module hsb_l1 #(
 
   // replacement
   wire [    L1_WAYS-1:0] repl_candidate;
-  wire [    L1_WAYS-1:0] repl_avoid;
   wire [    L1_WAYS-1:0] repl_invalid;
   wire [   WAY_BITS-1:0] repl_way;
   wire                   repl_found;
@@ -168,7 +164,6 @@ module hsb_l1 #(
 
   // way walk
   wire                   walk_valid;
-  wire                   walk_early;
   wire [   SET_BITS-1:0] walk_set;
   wire                   walk_buffer;
   wire [WB_IDX_BITS-1:0] walk_wb_index;
@@ -180,19 +175,15 @@ module hsb_l1 #(
   hsb_l1_walk #(
       .L1_SETS   (L1_SETS),
       .L1_WAYS   (L1_WAYS),
-      .WB_BUFFERS(WB_BUFFERS),
-      .SB_ENTRIES(SB_ENTRIES)
+      .WB_BUFFERS(WB_BUFFERS)
   ) u_walk (
       .clk                     (clk),
       .rst                     (rst),
       .cfg_way_enable          (cfg_way_enable),
       .cfg_walk_valid          (cfg_walk_valid),
-      .cfg_prewalk_valid       (cfg_prewalk_valid),
       .cfg_walk_way            (cfg_walk_way),
       .l1_walk_done            (l1_walk_done),
       .state_vec               (state_vec),
-      .sb_entry_line           (sb_entry_line),
-      .wb_active               (mshr_wb_valid),
       .l1_mshr_walk_claim      (l1_mshr_walk_claim),
       .mshr_l1_walk_spare_valid(mshr_l1_walk_spare_valid),
       .mshr_l1_walk_spare_index(mshr_l1_walk_spare_index),
@@ -201,7 +192,6 @@ module hsb_l1 #(
       .release_index           (walk_release_index),
       .step_valid              (walk_valid),
       .step_set                (walk_set),
-      .step_early              (walk_early),
       .step_buffer             (walk_buffer),
       .step_wb_index           (walk_wb_index),
       .step_take               (walk_take),
@@ -259,7 +249,6 @@ module hsb_l1 #(
       .l1_mshr_wb_take_index        (l1_mshr_wb_take_index),
       .l1_mshr_wb_take_id           (l1_mshr_wb_take_id),
       .walk_valid                   (walk_valid),
-      .walk_early                   (walk_early),
       .walk_set                     (walk_set),
       .walk_way                     (cfg_walk_way),
       .walk_buffer                  (walk_buffer),
@@ -368,11 +357,6 @@ module hsb_l1 #(
       .pin_vec           (pin_vec)
   );
 
-  // the way being disabled is the last choice of a fill while the old epoch drains, so that
-  // the early walk does not have to visit it again
-  assign repl_avoid = cfg_prewalk_valid ? {{(L1_WAYS - 1) {1'b0}}, 1'b1} << cfg_walk_way :
-      {L1_WAYS{1'b0}};
-
   hsb_l1_repl #(
       .L1_SETS(L1_SETS),
       .L1_WAYS(L1_WAYS)
@@ -382,7 +366,6 @@ module hsb_l1 #(
       .set         (update_set),
       .candidate   (repl_candidate),
       .invalid     (repl_invalid),
-      .avoid       (repl_avoid),
       .victim_way  (repl_way),
       .victim_found(repl_found),
       .touch_valid (touch_valid),

@@ -65,7 +65,6 @@ module hsb_l1_pipe #(
 
     // way walk
     input  wire                   walk_valid,
-    input  wire                   walk_early,
     input  wire [   SET_BITS-1:0] walk_set,
     input  wire [   WAY_BITS-1:0] walk_way,
     input  wire                   walk_buffer,
@@ -176,7 +175,6 @@ module hsb_l1_pipe #(
   reg                       m1_fill_buffer_reg;
   reg  [      WAY_BITS-1:0] m1_walk_way_reg;
   reg                       m1_walk_buffer_reg;
-  reg                       m1_walk_early_reg;
   reg  [               1:0] m1_group_op_reg;
   reg                       m1_need_data_reg;
   reg                       m1_pass_reg;
@@ -227,16 +225,14 @@ module hsb_l1_pipe #(
   reg  [             511:0] fill_data_m3_reg;
 
   // A walk step that lost a slot to a fill goes ahead of the next fill, so fills and the
-  // walk share what snoops leave. An early step takes only a slot that nothing else wants,
-  // so that it never slows the drain of the old epoch.
-  wire                      walk_late = walk_valid & ~walk_early;
+  // walk share what snoops leave.
   assign issue_hold = m1_valid_reg & (m1_op_reg == OP_FILL);
-  assign walk_ahead = walk_late & walk_first_reg;
+  assign walk_ahead = walk_valid & walk_first_reg;
   assign l1_snp_ready = ~rst & ~issue_hold;
   assign l1_mshr_fill_ready = ~rst & ~issue_hold & ~snp_l1_valid & ~walk_ahead;
   assign walk_take = walk_valid & ~rst & ~issue_hold & ~snp_l1_valid
-      & (walk_early ? ~mshr_l1_fill_valid & ~grp_l1_valid : walk_first_reg | ~mshr_l1_fill_valid);
-  assign l1_grp_ready = ~rst & ~issue_hold & ~snp_l1_valid & ~mshr_l1_fill_valid & ~walk_late;
+      & (walk_first_reg | ~mshr_l1_fill_valid);
+  assign l1_grp_ready = ~rst & ~issue_hold & ~snp_l1_valid & ~mshr_l1_fill_valid & ~walk_valid;
 
   assign snoop_take = snp_l1_valid & l1_snp_ready;
   assign fill_take = mshr_l1_fill_valid & l1_mshr_fill_ready;
@@ -277,7 +273,6 @@ module hsb_l1_pipe #(
       m1_fill_buffer_reg   <= mshr_l1_fill_wb_valid;
       m1_walk_way_reg      <= walk_way;
       m1_walk_buffer_reg   <= walk_buffer;
-      m1_walk_early_reg    <= walk_early;
       m1_group_op_reg      <= grp_l1_op;
       m1_need_data_reg     <= grp_l1_need_data;
       m1_pass_reg          <= grp_l1_pass;
@@ -436,14 +431,9 @@ module hsb_l1_pipe #(
   end
 
   // walk step
-  // An early step leaves a locked or pinned line alone, and a line that turned dirty after
-  // the step was chosen without a buffer. The walk proper visits the set again.
   wire [1:0] walk_state = set_state[2*m1_walk_way_reg+:2];
-  wire walk_held = set_lock[m1_walk_way_reg] | set_pin[m1_walk_way_reg]
-      | ((walk_state == `HSB_ST_M) & ~m1_walk_buffer_reg);
-  wire walk_skip = m1_walk_early_reg & walk_held;
-  wire walk_acts = is_walk & ~walk_skip & (walk_state != `HSB_ST_I);
-  wire walk_victim = is_walk & ~walk_skip & (walk_state == `HSB_ST_M);
+  wire walk_acts = is_walk & (walk_state != `HSB_ST_I);
+  wire walk_victim = is_walk & (walk_state == `HSB_ST_M);
   wire [LINE_BITS-1:0] walk_line = {tag_read_row[m1_walk_way_reg*TAG_BITS+:TAG_BITS], m1_set};
 
   // state, lock, pin and replacement updates
@@ -569,7 +559,7 @@ module hsb_l1_pipe #(
       walk_first_reg <= 1'b0;
     end else if (walk_take) begin
       walk_first_reg <= 1'b0;
-    end else if (fill_take && walk_late) begin
+    end else if (fill_take && walk_valid) begin
       walk_first_reg <= 1'b1;
     end
   end

@@ -11,7 +11,6 @@ module hsb_l1_repl #(
     input  wire [SET_BITS-1:0] set,
     input  wire [ L1_WAYS-1:0] candidate,
     input  wire [ L1_WAYS-1:0] invalid,
-    input  wire [ L1_WAYS-1:0] avoid,
     output reg  [WAY_BITS-1:0] victim_way,
     output wire                victim_found,
 
@@ -26,11 +25,9 @@ module hsb_l1_repl #(
   wire    [        NODES-1:0] tree = tree_reg[set*NODES+:NODES];
   reg     [        NODES-1:0] touched;
 
-  // avoided ways last, then invalid candidates first
-  wire    [      L1_WAYS-1:0] preferred = candidate & ~avoid;
-  wire    [      L1_WAYS-1:0] allowed = (|preferred) ? preferred : candidate;
-  wire    [      L1_WAYS-1:0] free = allowed & invalid;
-  wire    [      L1_WAYS-1:0] pool = (|free) ? free : allowed;
+  // invalid candidates first
+  wire    [      L1_WAYS-1:0] free = candidate & invalid;
+  wire    [      L1_WAYS-1:0] pool = (|free) ? free : candidate;
 
   integer                     level;
   integer                     step;

@@ -4,8 +4,6 @@ module hsb_l1_walk #(
     parameter L1_SETS     = 128,
     parameter L1_WAYS     = 8,
     parameter WB_BUFFERS  = 8,
-    parameter SB_ENTRIES  = 32,
-    parameter LINE_BITS   = 42,
     parameter SET_BITS    = $clog2(L1_SETS),
     parameter WAY_BITS    = $clog2(L1_WAYS),
     parameter WB_IDX_BITS = $clog2(WB_BUFFERS)
@@ -14,13 +12,10 @@ module hsb_l1_walk #(
     input  wire                rst,
     input  wire [ L1_WAYS-1:0] cfg_way_enable,
     input  wire                cfg_walk_valid,
-    input  wire                cfg_prewalk_valid,
     input  wire [WAY_BITS-1:0] cfg_walk_way,
     output wire                l1_walk_done,
 
     input wire [2*L1_SETS*L1_WAYS-1:0] state_vec,
-    input wire [SB_ENTRIES*LINE_BITS-1:0] sb_entry_line,
-    input wire [WB_BUFFERS-1:0] wb_active,
 
     // buffer reservation
     output wire                   l1_mshr_walk_claim,
@@ -33,23 +28,16 @@ module hsb_l1_walk #(
     // steps into the maintenance pipeline
     output wire                   step_valid,
     output reg  [   SET_BITS-1:0] step_set,
-    output wire                   step_early,
     output wire                   step_buffer,
     output wire [WB_IDX_BITS-1:0] step_wb_index,
     input  wire                   step_take,
     input  wire                   step_in_flight
 );
 
-  localparam ORDINARY = WB_BUFFERS - 1;
-  localparam COUNT_BITS = $clog2(WB_BUFFERS + 1);
-  localparam [COUNT_BITS-1:0] EARLY_ACTIVE_MAX = WB_BUFFERS / 2;
-
   reg                       active_reg;
   reg                       settled_reg;
   reg                       finished_reg;
   reg     [    L1_SETS-1:0] pending_reg;
-  reg                       early_reg;
-  reg     [    L1_SETS-1:0] early_pending_reg;
   reg                       hold_valid_reg;
   reg     [WB_IDX_BITS-1:0] hold_index_reg;
 
@@ -69,13 +57,11 @@ module hsb_l1_walk #(
 
   // Invalid sets are dropped only while the way is out of the enable mask, because a fill
   // that chose the way under the old mask shows its state from the next cycle on.
-  wire skip_ok = active_reg & settled_reg & ~cfg_way_enable[cfg_walk_way];
-  wire [L1_SETS-1:0] walk_sets = active_reg ? pending_reg : early_reg ? early_pending_reg :
-      {L1_SETS{1'b0}};
-  wire [L1_SETS-1:0] live = walk_sets & way_valid;
-  wire [L1_SETS-1:0] dirty_left = walk_sets & way_dirty;
+  wire               skip_ok = active_reg & settled_reg & ~cfg_way_enable[cfg_walk_way];
+  wire [L1_SETS-1:0] live = pending_reg & way_valid;
+  wire [L1_SETS-1:0] dirty_left = pending_reg & way_dirty;
   wire [L1_SETS-1:0] ready_sets = live & (hold_valid_reg ? {L1_SETS{1'b1}} : ~way_dirty);
-  reg ready_found;
+  reg                ready_found;
 
   always @* begin
     step_set    = {SET_BITS{1'b0}};
@@ -88,45 +74,16 @@ module hsb_l1_walk #(
     end
   end
 
-  // An early step leaves alone every set that an SB entry maps to, because the line there
-  // may belong to a group of the old epoch that still has to lock it.
-  reg     sb_set_hit;
-  integer entry;
-
-  always @* begin
-    sb_set_hit = 1'b0;
-    for (entry = 0; entry < SB_ENTRIES; entry = entry + 1) begin
-      if (sb_entry_line[entry*LINE_BITS+:SET_BITS] == step_set) sb_set_hit = 1'b1;
-    end
-  end
-
-  wire early_drop = early_reg & ~active_reg & ready_found & sb_set_hit;
-
-  assign step_valid = ((active_reg & skip_ok) | (early_reg & ~active_reg & ~sb_set_hit))
-      & ready_found;
-  assign step_early = ~active_reg;
+  assign step_valid = skip_ok & ready_found;
   assign step_buffer = hold_valid_reg & way_dirty[step_set];
   assign step_wb_index = hold_index_reg;
-
-  // ordinary buffers in use, so that the early walk leaves some to fills
-  reg [COUNT_BITS-1:0] active_count;
-  integer buffer;
-
-  always @* begin
-    active_count = {COUNT_BITS{1'b0}};
-    for (buffer = 0; buffer < ORDINARY; buffer = buffer + 1) begin
-      active_count = active_count + {{(COUNT_BITS - 1) {1'b0}}, wb_active[buffer]};
-    end
-  end
 
   // buffer hold
   wire consume = step_take & step_buffer;
   wire any_dirty = dirty_left != {L1_SETS{1'b0}};
-  wire early_take_ok = early_reg & ~active_reg & (active_count < EARLY_ACTIVE_MAX);
   assign l1_mshr_walk_claim = active_reg;
-  assign l1_mshr_walk_take = (active_reg | early_take_ok) & ~hold_valid_reg & any_dirty
-      & mshr_l1_walk_spare_valid;
-  assign release_valid = (active_reg | early_reg) & hold_valid_reg & ~any_dirty & ~step_in_flight;
+  assign l1_mshr_walk_take = active_reg & ~hold_valid_reg & any_dirty & mshr_l1_walk_spare_valid;
+  assign release_valid = active_reg & hold_valid_reg & ~any_dirty & ~step_in_flight;
   assign release_index = hold_index_reg;
 
   always @(posedge clk) begin
@@ -149,7 +106,7 @@ module hsb_l1_walk #(
 
   always @* begin
     step_mask = {L1_SETS{1'b0}};
-    step_mask[step_set] = step_take | early_drop;
+    step_mask[step_set] = step_take;
   end
 
   always @(posedge clk) begin
@@ -168,20 +125,6 @@ module hsb_l1_walk #(
         active_reg   <= 1'b0;
         finished_reg <= 1'b1;
       end
-    end
-  end
-
-  // early walk while the old epoch drains, one pass over the sets, with no claim on the
-  // buffers; a held buffer carries over into the walk proper
-  always @(posedge clk) begin
-    if (rst || !cfg_prewalk_valid) begin
-      early_reg         <= 1'b0;
-      early_pending_reg <= {L1_SETS{1'b0}};
-    end else if (!early_reg) begin
-      early_reg         <= 1'b1;
-      early_pending_reg <= {L1_SETS{1'b1}};
-    end else begin
-      early_pending_reg <= early_pending_reg & ~step_mask;
     end
   end
 

@@ -639,8 +639,7 @@ module hsb_mshr #(
 
   assign mshr_wb_valid = wb_active;
   assign mshr_wb_line = wb_line;
-  // an ordinary fill that reserves a buffer in this cycle goes first
-  assign mshr_l1_walk_spare_valid = wb_any && !fill_reserve;
+  assign mshr_l1_walk_spare_valid = wb_any;
   assign mshr_l1_walk_spare_index = wb_pick;
 
   // outbound data

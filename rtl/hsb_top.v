@@ -147,7 +147,6 @@ module hsb_top #(
   wire                              cfg_seal_req;
   wire                              cfg_lock_hold;
   wire                              cfg_walk_valid;
-  wire                              cfg_prewalk_valid;
   wire [              WAY_BITS-1:0] cfg_walk_way;
   wire                              sb_old_epoch;
   wire                              l1_walk_done;
@@ -364,41 +363,40 @@ module hsb_top #(
       .GROUP_LINES (GROUP_LINES),
       .EPOCH_BITS  (EPOCH_BITS)
   ) u_cfg (
-      .clk              (clk),
-      .rst              (rst),
-      .s_apb_psel       (s_apb_psel),
-      .s_apb_penable    (s_apb_penable),
-      .s_apb_pwrite     (s_apb_pwrite),
-      .s_apb_paddr      (s_apb_paddr),
-      .s_apb_pwdata     (s_apb_pwdata),
-      .s_apb_pstrb      (s_apb_pstrb),
-      .s_apb_pprot      (s_apb_pprot),
-      .s_apb_pready     (s_apb_pready),
-      .s_apb_prdata     (s_apb_prdata),
-      .s_apb_pslverr    (s_apb_pslverr),
-      .cfg_mode         (cfg_mode),
-      .cfg_narrow       (cfg_narrow),
-      .cfg_drain_timer  (cfg_drain_timer),
-      .cfg_watermark    (cfg_watermark),
-      .cfg_way_enable   (cfg_way_enable),
-      .cfg_rank_bits    (cfg_rank_bits),
-      .cfg_epoch        (cfg_epoch),
-      .cfg_seal_req     (cfg_seal_req),
-      .cfg_lock_hold    (cfg_lock_hold),
-      .cfg_walk_valid   (cfg_walk_valid),
-      .cfg_prewalk_valid(cfg_prewalk_valid),
-      .cfg_walk_way     (cfg_walk_way),
-      .sb_old_epoch     (sb_old_epoch),
-      .l1_walk_done     (l1_walk_done),
-      .sq_ev_commit     (sq_ev_commit),
-      .sb_ev_merge      (sb_ev_merge),
-      .l1_ev_write      (l1_ev_write),
-      .l1_ev_lock       (l1_ev_lock),
-      .grp_ev_group     (grp_ev_group),
-      .snp_ev_park      (snp_ev_park),
-      .snp_ev_nack      (snp_ev_nack),
-      .mshr_err         (mshr_err),
-      .snp_err          (snp_err)
+      .clk            (clk),
+      .rst            (rst),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_pstrb    (s_apb_pstrb),
+      .s_apb_pprot    (s_apb_pprot),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .cfg_mode       (cfg_mode),
+      .cfg_narrow     (cfg_narrow),
+      .cfg_drain_timer(cfg_drain_timer),
+      .cfg_watermark  (cfg_watermark),
+      .cfg_way_enable (cfg_way_enable),
+      .cfg_rank_bits  (cfg_rank_bits),
+      .cfg_epoch      (cfg_epoch),
+      .cfg_seal_req   (cfg_seal_req),
+      .cfg_lock_hold  (cfg_lock_hold),
+      .cfg_walk_valid (cfg_walk_valid),
+      .cfg_walk_way   (cfg_walk_way),
+      .sb_old_epoch   (sb_old_epoch),
+      .l1_walk_done   (l1_walk_done),
+      .sq_ev_commit   (sq_ev_commit),
+      .sb_ev_merge    (sb_ev_merge),
+      .l1_ev_write    (l1_ev_write),
+      .l1_ev_lock     (l1_ev_lock),
+      .grp_ev_group   (grp_ev_group),
+      .snp_ev_park    (snp_ev_park),
+      .snp_ev_nack    (snp_ev_nack),
+      .mshr_err       (mshr_err),
+      .snp_err        (snp_err)
   );
 
   hsb_sq #(
@@ -648,17 +646,14 @@ module hsb_top #(
       .GROUP_LINES  (GROUP_LINES),
       .WB_BUFFERS   (WB_BUFFERS),
       .SNOOP_ID_BITS(SNOOP_ID_BITS),
-      .BULK_PORTS   (BULK_PORTS),
-      .SB_ENTRIES   (SB_ENTRIES)
+      .BULK_PORTS   (BULK_PORTS)
   ) u_l1 (
       .clk                          (clk),
       .rst                          (rst),
       .cfg_way_enable               (cfg_way_enable),
       .cfg_walk_valid               (cfg_walk_valid),
-      .cfg_prewalk_valid            (cfg_prewalk_valid),
       .cfg_walk_way                 (cfg_walk_way),
       .l1_walk_done                 (l1_walk_done),
-      .sb_entry_line                (sb_entry_line),
       .fwd_l1_tag_valid             (fwd_l1_tag_valid),
       .fwd_l1_tag_line              (fwd_l1_tag_line),
       .l1_fwd_tag_grant             (l1_fwd_tag_grant),

@@ -118,20 +118,14 @@ module hsb_l1_checker #(
 
     // way walk
     input logic                cfg_walk_valid,
-    input logic                cfg_prewalk_valid,
     input logic [WAY_BITS-1:0] cfg_walk_way,
     input logic                l1_walk_done,
     input logic                walk_take,
-    input logic                walk_early,
     input logic [SET_BITS-1:0] walk_set,
     input logic                walk_in_flight,
     input logic                m1_walk,
     input logic [         1:0] m1_walk_state,
-    input logic                m1_walk_buffer,
-    input logic                m1_walk_early,
-    input logic                m1_walk_acts,
-    input logic [SET_BITS-1:0] m1_walk_set,
-    input logic [WAY_BITS-1:0] m1_walk_way
+    input logic                m1_walk_buffer
 );
 
   localparam ENTRIES = L1_SETS * L1_WAYS;
@@ -373,7 +367,7 @@ module hsb_l1_checker #(
   always_ff @(posedge clk) begin
     if (rst || !cfg_walk_valid) begin
       walked_reg <= '0;
-    end else if (walk_take && !walk_early) begin
+    end else if (walk_take) begin
       walked_reg[walk_set] <= 1'b1;
     end
   end
@@ -392,26 +386,17 @@ module hsb_l1_checker #(
   else $error("a fill installed into the walked way");
 
   a_walk_set_once :
-  assert property (@(posedge clk) disable iff (rst)
-      walk_take && !walk_early |-> !walked_reg[walk_set])
+  assert property (@(posedge clk) disable iff (rst) walk_take |-> !walked_reg[walk_set])
   else $error("a set was walked twice");
 
   a_walk_buffer_first :
   assert property (@(posedge clk) disable iff (rst)
-      m1_walk && !m1_walk_early && m1_walk_state == `HSB_ST_M |-> m1_walk_buffer)
+      m1_walk && m1_walk_state == `HSB_ST_M |-> m1_walk_buffer)
   else $error("a walk step met a dirty line without a write-back buffer");
 
   a_walk_only_while_valid :
-  assert property (@(posedge clk) disable iff (rst)
-      walk_take |-> cfg_walk_valid || cfg_prewalk_valid)
+  assert property (@(posedge clk) disable iff (rst) walk_take |-> cfg_walk_valid)
   else $error("a walk step outside a walk");
-
-  a_early_walk_unlocked :
-  assert property (@(posedge clk) disable iff (rst)
-      m1_walk_acts && m1_walk_early |->
-      !lock_vec[int'(m1_walk_set)*L1_WAYS+int'(m1_walk_way)]
-      && !pin_vec[int'(m1_walk_set)*L1_WAYS+int'(m1_walk_way)])
-  else $error("an early walk step acted on a locked or pinned line");
 
   a_walk_done_clear :
   assert property (@(posedge clk) disable iff (rst)
@@ -428,9 +413,6 @@ module hsb_l1_checker #(
   cover property (@(posedge clk) disable iff (rst) m1_fill && !fill_buffer && !fill_lock);
   c_walk_dirty_step :
   cover property (@(posedge clk) disable iff (rst) m1_walk && m1_walk_state == `HSB_ST_M);
-  c_early_walk_dirty_step :
-  cover property (@(posedge clk) disable iff (rst)
-      m1_walk_acts && m1_walk_early && m1_walk_state == `HSB_ST_M && m1_walk_buffer);
   c_walk_done :
   cover property (@(posedge clk) disable iff (rst) l1_walk_done);
 
@@ -595,18 +577,12 @@ bind hsb_l1 hsb_l1_checker #(
     .fill_grant_e           (u_pipe.m1_fill_state_reg),
     .fill_lock              (u_pipe.m1_fill_lock_reg),
     .cfg_walk_valid         (cfg_walk_valid),
-    .cfg_prewalk_valid      (cfg_prewalk_valid),
     .cfg_walk_way           (cfg_walk_way),
     .l1_walk_done           (l1_walk_done),
     .walk_take              (u_pipe.walk_take),
-    .walk_early             (u_walk.step_early),
     .walk_set               (u_walk.step_set),
     .walk_in_flight         (u_pipe.walk_in_flight),
     .m1_walk                (u_pipe.is_walk),
     .m1_walk_state          (u_pipe.walk_state),
-    .m1_walk_buffer         (u_pipe.m1_walk_buffer_reg),
-    .m1_walk_early          (u_pipe.m1_walk_early_reg),
-    .m1_walk_acts           (u_pipe.walk_acts),
-    .m1_walk_set            (u_pipe.m1_set),
-    .m1_walk_way            (u_pipe.m1_walk_way_reg)
+    .m1_walk_buffer         (u_pipe.m1_walk_buffer_reg)
 );

@@ -300,9 +300,9 @@ module hsb_mshr_checker #(
   assert property (entry_fill != '0 && !fill_valid_reg |=> fill_valid_reg)
   else $error("a fill waited outside the pipeline");
 
-  // the walk takes free ordinary buffers, never one that a fill reserves in the same cycle
+  // the walk takes ordinary buffers first
   a_walk_take_free :
-  assert property (l1_mshr_walk_take |-> !fill_reserve && wb_free[walk_spare_index]
+  assert property (l1_mshr_walk_take |-> l1_mshr_walk_claim && wb_free[walk_spare_index]
       && (32'(walk_spare_index) != WB_RESERVED))
   else $error("walk took a buffer that is not a free ordinary one");
 

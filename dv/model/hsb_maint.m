@@ -10,14 +10,12 @@ const
   WALK_WAY: WAYS-1;
   GROUPS: true;
   WALK: true;
-  EARLY_WALK: false;
   DIRTY_START: false;
 
   -- configuration switches
   FILL_TAKES_TWO_SLOTS: true;
   PARK_SEES_UNLOCK: true;
   WALK_WAITS_IN_PIPELINE: false;
-  EARLY_STEP_SKIPS_HELD: true;
   CHECK_SNOOP_BOUND: false;
 
 type
@@ -29,8 +27,8 @@ type
   age_t: 0..SNOOP_BOUND+1;
   index_t: 0..2;
   buffer_t: 0..1;
-  core_in_t: 0..5+LINES;
-  input_t: 0..9+LINES;
+  core_in_t: 0..4+LINES;
+  input_t: 0..8+LINES;
 
   mesi_t: enum { ST_I, ST_S, ST_E, ST_M };
   presence_t: enum { PR_NONE, PR_SHARED, PR_OWNER };
@@ -75,7 +73,6 @@ type
     result: result_t;
     victim_dirty: boolean;
     victim: line_t;
-    early: boolean;
   end;
 
   queue_rec: record
@@ -142,7 +139,6 @@ var
   pass: boolean;
   outstanding: index_t;
   walk: walk_t;
-  early: walk_t;
 
   presence: array [line_t] of presence_t;
   snooping: array [line_t] of boolean;
@@ -223,7 +219,7 @@ end;
 -- a walk step without its buffer stalls in M1 on a dirty line
 function walk_stalls(): boolean;
 begin
-  return m1.kind = OP_WALK & !m1.early & !m1.has_buffer & ways[WALK_WAY].state = ST_M
+  return m1.kind = OP_WALK & !m1.has_buffer & ways[WALK_WAY].state = ST_M
        & buffers[0].state != WB_IDLE;
 end;
 
@@ -305,16 +301,9 @@ begin
     end;
 
   case OP_WALK:
+    assert !ways[WALK_WAY].locked & !ways[WALK_WAY].pinned "walk meets a locked or pinned way";
     op.way := WALK_WAY;
     op.victim_dirty := false;
-    -- an early step leaves a locked or pinned line, or a dirty one without a buffer, alone
-    if op.early & EARLY_STEP_SKIPS_HELD
-       & (ways[WALK_WAY].locked | ways[WALK_WAY].pinned
-          | (ways[WALK_WAY].state = ST_M & !op.has_buffer)) then
-      op.result := RS_WALKED;
-      return;
-    end;
-    assert !ways[WALK_WAY].locked & !ways[WALK_WAY].pinned "walk meets a locked or pinned way";
     if ways[WALK_WAY].state = ST_M then
       assert buffers[0].state = WB_IDLE | (op.has_buffer & buffers[0].state = WB_RESERVED)
         "walk step has no write-back buffer";
@@ -550,11 +539,7 @@ begin
     elsif op.has_buffer then
       buffers[0].state := WB_IDLE;
     end;
-    if op.early then
-      early := WK_DONE;
-    else
-      walk := WK_DONE;
-    end;
+    walk := WK_DONE;
   else
   end;
 end;
@@ -603,7 +588,6 @@ begin
   pass := false;
   outstanding := 0;
   walk := WK_IDLE;
-  early := WK_IDLE;
   for l: line_t do
     presence[l] := PR_NONE;
     snooping[l] := false;
@@ -655,10 +639,8 @@ begin
   elsif core_in < 4 + LINES then
     return (phase = GP_IDLE | phase = GP_UNLOCK) & budget > 0
          & (mshr.state = MS_IDLE | mshr.state = MS_ISSUED);
-  elsif core_in = 4 + LINES then
-    return WALK & walk = WK_IDLE & (phase = GP_IDLE | phase = GP_UNLOCK);
   else
-    return EARLY_WALK & early = WK_IDLE & walk = WK_IDLE;
+    return WALK & walk = WK_IDLE & (phase = GP_IDLE | phase = GP_UNLOCK);
   end;
 end;
 
@@ -741,7 +723,6 @@ ruleset input: input_t do
         entered_fill := true;
       elsif walk = WK_PENDING & (WALK_WAITS_IN_PIPELINE | buffers[0].state = WB_IDLE) then
         next0.kind := OP_WALK;
-        next0.early := false;
         next0.has_buffer := buffers[0].state = WB_IDLE;
         if next0.has_buffer then
           buffers[0].state := WB_RESERVED;
@@ -754,15 +735,6 @@ ruleset input: input_t do
         next0.pass := pass;
         issue := issue + 1;
         outstanding := outstanding + 1;
-      elsif early = WK_PENDING then
-        -- an early step takes only a slot that nothing else wants, and a buffer if one is free
-        next0.kind := OP_WALK;
-        next0.early := true;
-        next0.has_buffer := buffers[0].state = WB_IDLE;
-        if next0.has_buffer then
-          buffers[0].state := WB_RESERVED;
-        end;
-        early := WK_ISSUED;
       end;
       if next0.kind != OP_NONE then
         for w: way_t do
@@ -912,10 +884,7 @@ ruleset input: input_t do
     else
     end;
 
-    -- group sequencer, load misses and the walk requests
-    if EARLY_WALK & core_in = 5 + LINES & early = WK_IDLE & walk = WK_IDLE then
-      early := WK_PENDING;
-    end;
+    -- group sequencer, load misses and the walk request
     switch phase
     case GP_IDLE:
       if GROUPS & core_in > 0 & core_in <= GROUP_CHOICES & budget > 0 & walk = WK_IDLE then
@@ -992,5 +961,4 @@ invariant "no snoop waits past the bound"
 
 liveness "every group finishes and every snoop is answered"
   phase = GP_IDLE & queued = 0 & park_empty() & walk != WK_PENDING & walk != WK_ISSUED
-  & early != WK_PENDING & early != WK_ISSUED
   & m1.kind = OP_NONE & m2.kind = OP_NONE;
