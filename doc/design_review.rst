@@ -179,9 +179,7 @@ cover is not yet in the suite says so.
      - While a walk runs it has first claim on every ordinary write-back
        buffer, and the specification bounds the go-ahead latency at 40
        cycles.
-     - ``reconfig_time_1`` to ``_3``; the way-disable part of
-       ``reconfig_time_2`` misses the budget on the large build (known
-       issue)
+     - ``reconfig_time_1`` to ``_3``
    * - R6
      - A load executes while an older store has no address, reads the L1 and
        completes; the store then turns out to write the same byte.

@@ -536,12 +536,13 @@ more than four cycles in a row.
      - locks and groups of each core
 
 Both builds ran every reconfiguration test with the change sequence, the way
-walk and the ownership prefetches of this release. All pass except
-``reconfig_time_2`` in the large build, where a way disable on core 2 took
-2,136 cycles. It is listed in the known-failure list. The worst passing
-figures in the large build are 1,566 and 1,892 cycles (``reconfig_time_1``
-and ``_3``), and in the small build 978 cycles. The largest snoop answer age
-that the snoop checker reported over these runs was 8 cycles.
+walk and the ownership prefetches of this release, and all pass. The worst
+figures of ``reconfig_time_1`` to ``_3`` are 1,566, 1,760 and 1,892 cycles in
+the large build and 936 cycles in the small build. ``reconfig_time_2`` missed
+the limit with 2,136 cycles for a way disable on core 2 until a waiting
+CompAck got a turn on the snoop response channel under backpressure. The
+largest snoop answer age that the snoop checker reported over these runs was
+9 cycles.
 
 Running
 -------
@@ -576,9 +577,9 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - failed
      - known failures
    * - large, every test
-     - 56
+     - 57
      - 0
-     - 1
+     - 0
    * - small, every test
      - 57
      - 0
