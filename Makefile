@@ -89,12 +89,18 @@ $(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 		--x-assign unique --x-initial unique \
 		-f $(RTL_F) $(CHECKERS) $(wildcard dv/tb/*.cpp)
 
-# mutants of the units whose own tests pass
-MUTANT_UNITS ?= sb grp
+# mutants
+MUTANT_UNITS ?= sq fwd sb grp l1 mshr snp cfg
+MUTANT_PARALLEL ?= 2
+
+# mutant builds keep every module in its own small files, so that with ccache a
+# mutant recompiles only the files of the module it changed
+MUTANT_VERILATOR := $(VERILATOR) -fno-inline -fno-dfg --output-groups 0 --output-split 3000 \
+	--output-split-cfuncs 3000
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --work $(BUILD)/mutants \
-		--jobs 2 --parallel $(JOBS)
+		--jobs $(JOBS) --parallel $(MUTANT_PARALLEL) --verilator "$(MUTANT_VERILATOR)"
 
 # protocol models, outside ci
 
