@@ -861,5 +861,6 @@ std::vector<TestCase> all_tests() {
 
   for (TestCase& test : stream_tests()) tests.push_back(test);
   for (TestCase& test : register_tests()) tests.push_back(test);
+  for (TestCase& test : mutant_tests()) tests.push_back(test);
   return tests;
 }
