@@ -91,24 +91,27 @@ def run_unit(tree, kind, args):
     return "survived"
 
 
+# a proof row has its own eqy config, dv/mutants/<id>.eqy, read with the unchanged and the
+# mutated tree in place of @GOLD@ and @GATE@
 def run_proof(row, tree, args):
-    top = os.path.basename(row["file"])[:-len(".v")]
-    _, _, options = row["test"].partition(":")
-    config = open("dv/mutants/equiv.eqy").read().format(
-        gold=os.path.abspath(args.base), gate=tree, top=top, options=options.replace(",", " "))
+    config = open(os.path.join("dv/mutants", row["id"] + ".eqy")).read()
+    config = config.replace("@GOLD@", args.base).replace("@GATE@", tree)
     path = os.path.join(tree, "equiv.eqy")
     open(path, "w").write(config)
+    workdir = os.path.join(tree, "equiv")
     try:
-        proof = subprocess.run(["eqy", "-f", "-j", str(args.row_jobs), "-d",
-                                os.path.join(tree, "equiv"), path],
-                               capture_output=True, text=True, timeout=args.timeout)
+        subprocess.run(["eqy", "-f", "-j", str(args.row_jobs), "-d", workdir, path],
+                       capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return "survived (proof undecided in time)"
-    status = os.path.join(tree, "equiv", "status")
-    decided = open(status).read().split()[0] if os.path.exists(status) else "ERROR"
-    if proof.returncode == 0 and decided == "PASS":
+    for status in ("PASS", "FAIL", "UNKNOWN", "ERROR"):
+        if os.path.exists(os.path.join(workdir, status)):
+            break
+    else:
+        status = "ERROR"
+    if status == "PASS":
         return "proved equivalent"
-    return "survived (eqy %s)" % decided
+    return "survived (eqy %s)" % status
 
 
 def run_row(row, args):
@@ -166,12 +169,6 @@ def main():
 
     with open(TABLE) as handle:
         table = list(csv.DictReader(handle, delimiter="\t"))
-    waived = [row["id"] for row in table if row["waiver"]]
-    if len(waived) > MAX_WAIVERS:
-        print("%d waivers in the table, at most %d allowed: %s"
-              % (len(waived), MAX_WAIVERS, " ".join(waived)))
-        print("0 passed, 1 failed")
-        return 1
     rows = [row for row in table if row["unit"] in args.units
             and (not args.rows or row["id"] in args.rows)]
     if not rows:
@@ -208,6 +205,11 @@ def main():
         else:
             print("%s survived and is neither waived nor proved" % row["id"])
             failed += 1
+    waived = [row["id"] for row in table if row["waiver"]]
+    if len(waived) > MAX_WAIVERS:
+        print("%d waivers in the table, at most %d allowed: %s"
+              % (len(waived), MAX_WAIVERS, " ".join(waived)))
+        failed += 1
     print("%d rows line gone or not built, counted apart" % apart)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
