@@ -1,4 +1,5 @@
 #include <memory>
+#include <set>
 
 #include "hsb_tb.h"
 
@@ -6,27 +7,6 @@ namespace {
 
 constexpr uint32_t kCntCommit = 0x040;
 constexpr uint64_t kPinBase = 0x70000;
-
-Instr store_at(uint64_t addr, uint64_t data) {
-  Instr instr;
-  instr.kind = Kind::Store;
-  instr.addr = addr;
-  instr.data = data;
-  return instr;
-}
-
-Instr load_at(uint64_t addr) {
-  Instr instr;
-  instr.kind = Kind::Load;
-  instr.addr = addr;
-  return instr;
-}
-
-Instr fence() {
-  Instr instr;
-  instr.kind = Kind::Fence;
-  return instr;
-}
 
 TestConfig one_core_config(const std::string& name, uint64_t seed) {
   TestConfig config;
@@ -61,7 +41,7 @@ std::vector<TestCase> mutant_tests() {
                            out = fence();
                            return true;
                          }
-                         out = store_at(((kPinBase + n % 8) << 6) + 8 * ((n / 8) % 8), n * 0x9e3779b97f4a7c15ull);
+                         out = store(((kPinBase + n % 8) << 6) + 8 * ((n / 8) % 8), 3, n * 0x9e3779b97f4a7c15ull);
                          return true;
                        };
                      };
@@ -100,11 +80,11 @@ std::vector<TestCase> mutant_tests() {
                        for (uint64_t line : loaded) h.checker.private_owner[line] = 0;
                        std::vector<Instr> program;
                        for (int round = 0; round < 3; ++round) {
-                         for (uint64_t line : stored) program.push_back(store_at((line << 6) + 8 * round, line + round));
+                         for (uint64_t line : stored) program.push_back(store((line << 6) + 8 * round, 3, line + round));
                          program.push_back(fence());
                        }
                        for (int round = 0; round < 20; ++round) {
-                         for (uint64_t line : loaded) program.push_back(load_at((line << 6) + 8 * (round % 8)));
+                         for (uint64_t line : loaded) program.push_back(load((line << 6) + 8 * (round % 8)));
                          if (round == 0) program.push_back(fence());
                        }
                        auto next = std::make_shared<size_t>(0);
@@ -128,6 +108,100 @@ std::vector<TestCase> mutant_tests() {
                        // write-backs of the evicted group lines may finish late, but the 144 loads
                        // that follow must hit, so a count near one per load is a failure
                        if (later > 40) h.fail("loads of resident lines went to the L2: " + h.figure);
+                     };
+                     return config;
+                   }});
+
+  // after a group, snoops invalidate four of eight shared lines of one set; the freed ways must
+  // take those lines back, so later rounds over the eight lines hit
+  tests.push_back({"snoop_after_group", 73, [] {
+                     TestConfig config;
+                     config.name = "snoop_after_group";
+                     config.seed = 73;
+                     config.stimulus_cycles = 12000;
+                     config.max_cycles = 80000;
+                     config.active_cores = 0x3;
+                     struct Progress {
+                       size_t next = 0;
+                       size_t stored = 0;
+                       std::set<uint64_t> snooped;
+                       uint64_t shared_installs = 0;
+                       uint64_t measured_requests = 0;
+                       bool measuring = false;
+                     };
+                     auto progress = std::make_shared<Progress>();
+                     config.setup = [progress](Harness& h) {
+                       h.home.config.grant_shared_rate = 1.0;
+                       std::vector<uint64_t> owned = {kPinBase + 0x203, kPinBase + 0x205};
+                       std::vector<uint64_t> set_lines;
+                       for (uint64_t i = 0; i < 8; ++i)
+                         set_lines.push_back(kPinBase + 0x411 + static_cast<uint64_t>(kL1Sets) * i);
+                       std::vector<uint64_t> taken(set_lines.begin(), set_lines.begin() + 4);
+                       h.checker.add_lines(Pool::Private, owned);
+                       for (uint64_t line : owned) h.checker.private_owner[line] = 0;
+                       h.checker.add_lines(Pool::Shared, set_lines);
+
+                       // own both lines, then group them twice so that every lock finds its line owned
+                       std::vector<Instr> first;
+                       for (uint64_t line : owned) first.push_back(store(line << 6, 3, line));
+                       first.push_back(fence());
+                       for (uint64_t round = 1; round < 3; ++round) {
+                         first.push_back(store(owned[0] << 6, 3, round));
+                         first.push_back(store(owned[1] << 6, 3, round));
+                         first.push_back(store((owned[0] << 6) + 8, 3, round));
+                         first.push_back(fence());
+                       }
+                       for (uint64_t line : set_lines) first.push_back(load(line << 6));
+                       first.push_back(fence());
+
+                       std::vector<Instr> rounds;
+                       for (int round = 0; round < 20; ++round)
+                         for (uint64_t line : set_lines) rounds.push_back(load((line << 6) + 8 * (round % 8)));
+
+                       Harness* harness = &h;
+                       h.cores[0].generator = [progress, first, rounds, harness](int, Instr& out) {
+                         if (progress->next < first.size()) {
+                           out = first[progress->next++];
+                           return true;
+                         }
+                         if (progress->snooped.size() < 4 || harness->cycle < 6000) return false;
+                         size_t index = progress->next - first.size();
+                         if (index >= rounds.size()) return false;
+                         progress->measuring = true;
+                         out = rounds[index];
+                         progress->next++;
+                         return true;
+                       };
+
+                       // core 1 stores to four of the lines once core 0 holds all eight shared
+                       h.cores[1].generator = [progress, taken, harness](int, Instr& out) {
+                         if (progress->stored >= taken.size() || harness->cycle < 4000 || progress->shared_installs < 8)
+                           return false;
+                         out = store((taken[progress->stored] << 6) + 16, 3, 0x5a5a + progress->stored);
+                         progress->stored++;
+                         return true;
+                       };
+
+                       std::set<uint64_t> watched(set_lines.begin(), set_lines.end());
+                       h.home.on_install = [progress, watched](int core, uint64_t line, int, int state) {
+                         if (core == 0 && state == 0 && watched.count(line)) progress->shared_installs++;
+                       };
+                       std::set<uint64_t> snoop_targets(taken.begin(), taken.end());
+                       h.home.on_snoop_response = [progress, snoop_targets](int core, const SnoopRec& snoop, int, int,
+                                                                             uint64_t) {
+                         if (core == 0 && snoop_targets.count(snoop.line)) progress->snooped.insert(snoop.line);
+                       };
+                       h.home.on_request = [progress](int core, int, uint64_t, uint64_t) {
+                         if (core == 0 && progress->measuring) progress->measured_requests++;
+                       };
+                     };
+                     config.finish = [progress](Harness& h) {
+                       if (progress->shared_installs < 8) h.fail("core 0 did not install the eight lines shared");
+                       if (progress->snooped.size() < 4) h.fail("core 0 was not snooped for the four stored lines");
+                       if (!progress->measuring) h.fail("the load rounds did not start");
+                       h.figure = std::to_string(progress->measured_requests) + " requests of core 0 during 160 loads";
+                       // the four snooped lines come back once each, and every other load must hit
+                       if (progress->measured_requests > 6) h.fail("loads of resident lines went to the L2: " + h.figure);
                      };
                      return config;
                    }});
