@@ -91,7 +91,7 @@ $(BUILD)/top-%/hsb_tb: rtl/*.v rtl/*.vh dv/tb/* $(CHECKERS)
 
 # mutants
 MUTANT_UNITS ?= sq fwd sb grp l1 mshr snp cfg
-MUTANT_PARALLEL ?= 2
+MUTANT_PARALLEL ?= $(JOBS)
 
 # mutant builds keep every module in its own small files, so that with ccache a
 # mutant recompiles only the files of the module it changed

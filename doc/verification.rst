@@ -43,6 +43,8 @@ Harness
    * - ``dv/tb/hsb_path_tests.cpp``
      - store-path tests on cold lines, full write-back buffers and grants to
        lines that are still held
+   * - ``dv/tb/hsb_mutant_tests.cpp``
+     - tests written for mutant rows that no other test caught
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
@@ -401,6 +403,24 @@ reported as known and not counted.
        words, cores 1 and 2 store to the same lines, core 3 reads them, and
        half of the ReadShared grants are in S. Requires a data grant to a line
        that the block still holds, and reports the count per request
+     - both
+   * - ``commit_counter``
+     - core 0 alone stores to eight owned lines with a fence after every
+       third store, so commits come one and two a cycle; CNT_COMMIT read at
+       cycle 6,000 must equal the stores the core has committed
+     - both
+   * - ``refill_after_group``
+     - core 0 alone writes eight lines of one set as groups, then loads
+       eight other lines of that set 20 times. Once 16 loads have completed,
+       at most 40 more L2 transactions may follow, because the groups have
+       unlocked and no way is pinned
+     - both
+   * - ``snoop_after_group``
+     - core 0 groups two owned lines, then loads eight lines of one set, all
+       granted in S. Core 1 stores to four of them, so core 0 is snooped and
+       loses them. In 20 rounds of loads over the eight lines core 0 may send
+       at most six requests, because the four freed ways take the four lines
+       back
      - both
 
 Store streams

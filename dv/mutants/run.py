@@ -6,6 +6,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 KNOWN = "dv/tests/cases/known_failures.txt"
@@ -13,7 +14,9 @@ SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN) (\S+) \(seed \d+\): (.*)$")
 BINARY = {"sb": "sb-large/tb_sb", "grp": "grp-large/tb_grp", "top": "top-large/hsb_tb"}
 MAX_WAIVERS = 2
-APART = ("line gone", "no build")
+GONE = ("line gone", "no build")
+# proofs and top-level rows take longest, so they start first
+ORDER = {"eqy": 0, "top": 1}
 
 
 def copy_tree(tree):
@@ -99,8 +102,10 @@ def run_proof(row, tree, args):
     path = os.path.join(tree, "equiv.eqy")
     open(path, "w").write(config)
     workdir = os.path.join(tree, "equiv")
+    # a proof has hundreds of small partitions and starts before the other rows, so it
+    # takes every job and shares the cores with the rows that follow
     try:
-        subprocess.run(["eqy", "-f", "-j", str(args.row_jobs), "-d", workdir, path],
+        subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", workdir, path],
                        capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return "survived (proof undecided in time)"
@@ -115,6 +120,12 @@ def run_proof(row, tree, args):
 
 
 def run_row(row, args):
+    start = time.monotonic()
+    result = check_row(row, args)
+    return "%s [%.0f s]" % (result, time.monotonic() - start)
+
+
+def check_row(row, args):
     tree = os.path.abspath(os.path.join(args.work, row["id"]))
     copy_tree(tree)
     if not apply(row, tree):
@@ -166,6 +177,7 @@ def main():
     args.work = os.path.abspath(args.work)
     args.base = os.path.join(args.work, "base")
     args.row_jobs = max(1, args.jobs // args.parallel)
+    start = time.monotonic()
 
     with open(TABLE) as handle:
         table = list(csv.DictReader(handle, delimiter="\t"))
@@ -183,20 +195,23 @@ def main():
     if not build_base(rows, args):
         print("0 passed, 1 failed")
         return 1
+    print("unchanged tree built in %.0f s" % (time.monotonic() - start), flush=True)
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        futures = {pool.submit(run_row, row, args): row for row in rows}
+        queue = sorted(rows, key=lambda row: ORDER.get(row["test"].partition(":")[0], 2))
+        futures = {pool.submit(run_row, row, args): row for row in queue}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results.append((row, future.result()))
             print("%s %s %s: %s" % (row["id"], row["unit"], row["test"], results[-1][1]),
                   flush=True)
 
-    passed = failed = apart = 0
+    passed = failed = 0
     for row, result in sorted(results, key=lambda item: item[0]["id"]):
-        if result.startswith(APART):
-            apart += 1
+        if result.startswith(GONE):
+            print("%s %s: the row must leave the table" % (row["id"], result))
+            failed += 1
         elif result.startswith(("killed", "proved")):
             passed += 1
         elif row["waiver"]:
@@ -210,7 +225,8 @@ def main():
         print("%d waivers in the table, at most %d allowed: %s"
               % (len(waived), MAX_WAIVERS, " ".join(waived)))
         failed += 1
-    print("%d rows line gone or not built, counted apart" % apart)
+    print("%d rows in %.0f s, %d jobs, %d rows at a time"
+          % (len(rows), time.monotonic() - start, args.jobs, args.parallel))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
