@@ -101,8 +101,9 @@ the same RTL with the overrides in the Makefile (`G_small`).
 ## Running
 
 `make lint elab test` is the test command; `.ci/run` installs what it needs,
-runs it and then runs `make mutants` (the rows of hsb_sb and hsb_grp in
-`dv/mutants/mutants.tsv`). `make model` runs the Murphi models, outside CI.
+runs it and then runs `make mutants` (every row of `dv/mutants/mutants.tsv`,
+as many rows at once as the machine has processors). `make model` runs the
+Murphi models, outside CI.
 `make synth` synthesizes and times the block with the OpenROAD flow that
 `FLOW_HOME` names, also outside CI.
 
@@ -134,6 +135,24 @@ go-ahead within the bound of the interface specification), `firmware_*`,
 verification chapter for how each measures). The snoop answer time is taken by
 the bound snoop checker for every snoop that was neither parked nor held up by
 the outbound channels, and the runner prints the largest over the run.
+
+### Mutants
+
+`make mutants` ran the 30 rows of the mutant table on every unit, with
+`JOBS=2` and two rows at a time, on a shared eight-processor machine whose
+load average stayed between 17 and 20. It passed.
+
+| result | rows |
+|---|---|
+| killed by the named test | 26 |
+| proved equivalent with eqy (M11 at reduced `hsb_sb` sizes, M26) | 2 |
+| waived, equivalent at the ports (M12, M28) | 2 |
+| survived | 0 |
+
+The run took 27.5 minutes and 38 minutes of processor time, of which the
+unchanged build took 6.5 minutes. The longest rows were M23 (7 minutes, a
+rebuild of `hsb_sq` on one job), M11 (5 minutes of proof) and the `hsb_sb`
+unit rows (1.5 to 5 minutes each).
 
 ### Synthesis
 
@@ -201,15 +220,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   from unit figures, has about 700 ps of slack at the slow corner; it has not
   been timed whole.
 - The coverage and formal targets do not exist yet.
-- Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
-  the table because their lines are gone after the sequencer and SB rewrites.
-  A run of every row against the current RTL, through a faster ccache-based
-  runner that was not adopted, killed 22 rows and proved M26 equivalent with
-  eqy, but M11, M12 and M28 survive as equivalent by reading (three waivers,
-  one more than allowed; eqy proofs of them did not finish) and M13 survives
-  its test (`lock_failed` in the maintenance pipeline) and needs a new one.
-  That run took about 20 minutes on a shared machine, which would take CI
-  past half an hour.
+- The mutant run takes 38 minutes of processor time. The half-hour CI budget
+  leaves it about 8 minutes, which needs about six free processors. This is
+  estimated from the processor time and was not measured on a CI machine.
+- M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
+  waived (see the mutant notes).
 - hsb_mshr accepts every prefetch request and drops one it cannot take
   without telling the sequencer, which then waits up to 63 cycles before it
   treats the line as dropped and goes through the ordered request. To learn
