@@ -15,8 +15,8 @@ RESULT = re.compile(r"^(PASS|FAIL|KNOWN) (\S+) \(seed \d+\): (.*)$")
 BINARY = {"sb": "sb-large/tb_sb", "grp": "grp-large/tb_grp", "top": "top-large/hsb_tb"}
 MAX_WAIVERS = 2
 GONE = ("line gone", "no build")
-# proofs and top-level rows take longest, so they start first
-ORDER = {"eqy": 0, "top": 1}
+# proofs start first, then the rows of the largest modules, which rebuild the most files
+HEAVY = ("sq", "sb")
 
 
 def copy_tree(tree):
@@ -163,6 +163,15 @@ def build_base(rows, args):
     return True
 
 
+def start_order(row):
+    kind = row["test"].partition(":")[0]
+    if kind == "eqy":
+        return 0
+    if row["unit"] in HEAVY:
+        return 1
+    return 2 if kind == "top" else 3
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="+", required=True)
@@ -199,7 +208,7 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        queue = sorted(rows, key=lambda row: ORDER.get(row["test"].partition(":")[0], 2))
+        queue = sorted(rows, key=start_order)
         futures = {pool.submit(run_row, row, args): row for row in queue}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
