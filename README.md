@@ -140,7 +140,7 @@ the outbound channels, and the runner prints the largest over the run.
 
 `make mutants` ran the 30 rows of the mutant table on every unit, with
 `JOBS=2` and two rows at a time, on a shared eight-processor machine whose
-load average stayed between 17 and 20. It passed.
+load average was between 3 and 11. It passed.
 
 | result | rows |
 |---|---|
@@ -149,10 +149,10 @@ load average stayed between 17 and 20. It passed.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-The run took 27.5 minutes and 38 minutes of processor time, of which the
-unchanged build took 6.5 minutes. The longest rows were M23 (7 minutes, a
-rebuild of `hsb_sq` on one job), M11 (5 minutes of proof) and the `hsb_sb`
-unit rows (1.5 to 5 minutes each).
+The run took 21.6 minutes and 41 minutes of processor time, of which the
+unchanged build took 5.6 minutes. The longest rows were M23 (5.5 minutes, a
+rebuild of `hsb_sq` on one job), the `hsb_sb` unit rows (1 to 5 minutes each)
+and M11 (3 minutes of proof).
 
 ### Synthesis
 
@@ -220,9 +220,10 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   from unit figures, has about 700 ps of slack at the slow corner; it has not
   been timed whole.
 - The coverage and formal targets do not exist yet.
-- The mutant run takes 38 minutes of processor time. The half-hour CI budget
-  leaves it about 8 minutes, which needs about six free processors. This is
-  estimated from the processor time and was not measured on a CI machine.
+- The mutant run takes about 40 minutes of processor time. The half-hour CI
+  budget leaves it about 8 minutes, which needs about six free processors.
+  This is estimated from the processor time and was not measured on a CI
+  machine.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - hsb_mshr accepts every prefetch request and drops one it cannot take
