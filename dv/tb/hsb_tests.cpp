@@ -888,5 +888,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : register_tests()) tests.push_back(test);
   for (TestCase& test : reconfig_tests()) tests.push_back(test);
   for (TestCase& test : stress_tests()) tests.push_back(test);
+  for (TestCase& test : mutant_tests()) tests.push_back(test);
   return tests;
 }

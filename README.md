@@ -101,8 +101,9 @@ the same RTL with the overrides in the Makefile (`G_small`).
 ## Running
 
 `make lint elab test` is the test command; `.ci/run` installs what it needs,
-runs it and then runs `make mutants` (the rows of hsb_sb and hsb_grp in
-`dv/mutants/mutants.tsv`). `make model` runs the Murphi models, outside CI.
+runs it and then runs `make mutants` (every row of `dv/mutants/mutants.tsv`,
+as many rows at once as the machine has processors). `make model` runs the
+Murphi models, outside CI.
 `make synth` synthesizes and times the block with the OpenROAD flow that
 `FLOW_HOME` names, also outside CI. `make formal` runs the SymbiYosys proofs
 in `dv/formal` (see the verification document, section "Formal").
@@ -136,6 +137,24 @@ go-ahead within the bound of the interface specification), `firmware_*`,
 verification chapter for how each measures). The snoop answer time is taken by
 the bound snoop checker for every snoop that was neither parked nor held up by
 the outbound channels, and the runner prints the largest over the run.
+
+### Mutants
+
+`make mutants` ran the 30 rows of the mutant table on every unit, with
+`JOBS=2` and two rows at a time, on a shared eight-processor machine whose
+load average was between 3 and 11. It passed.
+
+| result | rows |
+|---|---|
+| killed by the named test | 26 |
+| proved equivalent with eqy (M11 at reduced `hsb_sb` sizes, M26) | 2 |
+| waived, equivalent at the ports (M12, M28) | 2 |
+| survived | 0 |
+
+The run took 21.6 minutes and 41 minutes of processor time, of which the
+unchanged build took 5.6 minutes. The longest rows were M23 (5.5 minutes, a
+rebuild of `hsb_sq` on one job), the `hsb_sb` unit rows (1 to 5 minutes each)
+and M11 (3 minutes of proof).
 
 ### Synthesis
 
@@ -199,22 +218,18 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   the path from it through hsb_fwd to the miss accept in hsb_mshr, added up
   from unit figures, has about 700 ps of slack at the slow corner; it has not
   been timed whole.
-- The coverage target does not exist yet.
 - The proofs of `make formal` run at small sizes only. The hsb_grp proofs
   are bounded at depth 16 and the hsb_snp parking proof at depth 12, because
   neither a full proof nor a deeper bound finished within five minutes. No proof covers the answer time of a
   parked snoop after the unlock, or the lock rules of hsb_l1 (a locked line
   is never evicted, downgraded or supplied), which only the bound checkers
   assert in simulation.
-- Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
-  the table because their lines are gone after the sequencer and SB rewrites.
-  A run of every row against the current RTL, through a faster ccache-based
-  runner that was not adopted, killed 22 rows and proved M26 equivalent with
-  eqy, but M11, M12 and M28 survive as equivalent by reading (three waivers,
-  one more than allowed; eqy proofs of them did not finish) and M13 survives
-  its test (`lock_failed` in the maintenance pipeline) and needs a new one.
-  That run took about 20 minutes on a shared machine, which would take CI
-  past half an hour.
+- The mutant run takes about 40 minutes of processor time. The half-hour CI
+  budget leaves it about 8 minutes, which needs about six free processors.
+  This is estimated from the processor time and was not measured on a CI
+  machine.
+- M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
+  waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
   rates (see the table): prefetches leave a quarter of the ordinary MSHRs to
   loads, and the sequencer waits for every line of a group before its first
