@@ -27,8 +27,10 @@ Units
      - SB entries
      - coalescing by mode, group formation, sealing, epochs and the head item
        for the sequencer, with the searches over the entries in the submodule
-       ``hsb_sb_search`` (the SB half of the forwarding search and the line
-       and rank match of each store offered by the SQ)
+       ``hsb_sb_search`` (the line and rank match of each store offered by the
+       SQ, and one ``hsb_sb_forward`` per load port for the SB half of the
+       forwarding search), the data of each entry in its own ``hsb_sb_line``
+       and one ``hsb_sb_read`` per bulk read port
    * - ``hsb_grp``
      - the item being drained
      - rank order, prefetches, lock phase, merge of old data, bulk write and
@@ -209,10 +211,10 @@ computed from the contents seen in S0:
 bytes are all covered completes from the stores. ``fwd_sb_seal`` pulses when a
 load sees partial cover involving the SB; the SB seals its open region.
 
-``hsb_sb_search`` takes each entry's doubleword with a one-hot select over
-fixed slices of that entry, picks per byte the youngest covering entry with
-the tail pointer, and lets a store in the SB entry stage override both,
-because it is younger than every entry.
+``hsb_sb_forward`` takes each entry's doubleword with a multiplexer on the
+load's doubleword index, picks per byte the youngest covering entry with the
+tail pointer, and lets a store in the SB entry stage override both, because
+it is younger than every entry.
 
 SB search contents include every SB entry that holds data: unsealed, sealed,
 locked and being written. An SB entry stops being searched only after
@@ -294,7 +296,8 @@ The SB presents the oldest item to the sequencer:
   old value at ``sb_grp_amo_offset`` and writes the line back with only the
   AMO's own bytes replaced. A fence entry holds no bytes either.
 * ``grp_sb_read_index`` (four ports) returns the entry's 512 data bits in
-  ``sb_grp_read_data`` in the same cycle.
+  ``sb_grp_read_data`` in the same cycle. Each port is a multiplexer tree
+  with one level for each index bit.
 * ``grp_sb_done``: the head item leaves the SB in this cycle (all its entries
   are freed at once).
 

@@ -2,6 +2,9 @@
 rtl/hsb_ram_sp.v
 rtl/hsb_cfg.v
 rtl/hsb_sq.v
+rtl/hsb_sb_line.v
+rtl/hsb_sb_read.v
+rtl/hsb_sb_forward.v
 rtl/hsb_sb_search.v
 rtl/hsb_sb.v
 rtl/hsb_grp_amo.v

@@ -106,7 +106,7 @@ module hsb_sb #(
   reg  [               N-1:0] bstart_reg;
   reg  [      N*IDX_BITS-1:0] first_reg;
   reg  [     N*LINE_BITS-1:0] line_reg;
-  reg  [N*LINE_DATA_BITS-1:0] data_reg;
+  wire [N*LINE_DATA_BITS-1:0] entry_data;
   reg  [            N*64-1:0] mask_reg;
   reg  [             N*2-1:0] kind_reg;
   reg  [    N*EPOCH_BITS-1:0] epoch_reg;
@@ -433,9 +433,13 @@ module hsb_sb #(
   genvar port;
   generate
     for (port = 0; port < BULK_PORTS; port = port + 1) begin : g_read
-      wire [IDX_BITS-1:0] index = grp_sb_read_index[port*IDX_BITS+:IDX_BITS];
-      assign sb_grp_read_data[port*LINE_DATA_BITS+:LINE_DATA_BITS] =
-          data_reg[index*LINE_DATA_BITS+:LINE_DATA_BITS];
+      hsb_sb_read #(
+          .SB_ENTRIES(SB_ENTRIES)
+      ) u_read (
+          .read_index(grp_sb_read_index[port*IDX_BITS+:IDX_BITS]),
+          .entry_data(entry_data),
+          .read_data (sb_grp_read_data[port*LINE_DATA_BITS+:LINE_DATA_BITS])
+      );
     end
   endgenerate
 
@@ -618,7 +622,19 @@ module hsb_sb #(
       wire write1 = new1 || (merge1 && lane1_target[entry]);
       wire fill = grp_sb_merge_valid && grp_sb_merge_index == entry;
       wire [63:0] old_mask = mask_reg[entry*64+:64];
-      integer byte_index;
+
+      hsb_sb_line u_line (
+          .clk        (clk),
+          .write0     (write0),
+          .write1     (write1),
+          .fill       (fill),
+          .lane_bytes0(lane_bytes0),
+          .lane_bytes1(lane_bytes1),
+          .lane_data  (in_data_reg),
+          .stored_mask(old_mask),
+          .fill_data  (grp_sb_merge_data),
+          .line_data  (entry_data[entry*LINE_DATA_BITS+:LINE_DATA_BITS])
+      );
 
       always @(posedge clk) begin
         if (new0) begin
@@ -632,14 +648,6 @@ module hsb_sb #(
           kind_reg[entry*2+:2] <= in_kind_reg[3:2] == `HSB_KIND_STORE ? `HSB_ITEM_GROUP :
               in_kind_reg[3:2] == `HSB_KIND_AMO ? `HSB_ITEM_AMO : `HSB_ITEM_FENCE;
           epoch_reg[entry*EPOCH_BITS+:EPOCH_BITS] <= cfg_epoch;
-        end
-        for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
-          if (write1 && lane_bytes1[byte_index])
-            data_reg[entry*LINE_DATA_BITS+8*byte_index+:8] <= in_data_reg[64+8*(byte_index%8)+:8];
-          else if (write0 && lane_bytes0[byte_index])
-            data_reg[entry*LINE_DATA_BITS+8*byte_index+:8] <= in_data_reg[8*(byte_index%8)+:8];
-          else if (fill && !old_mask[byte_index])
-            data_reg[entry*LINE_DATA_BITS+8*byte_index+:8] <= grp_sb_merge_data[8*byte_index+:8];
         end
         if (fill && line_entry[entry]) mask_reg[entry*64+:64] <= {64{1'b1}};
         else if (new0 || new1)
@@ -686,7 +694,7 @@ module hsb_sb #(
       .entry_search(line_entry),
       .entry_line  (line_reg),
       .entry_mask  (mask_reg),
-      .entry_data  (data_reg),
+      .entry_data  (entry_data),
       .tail        (tail_reg),
       .store_line  (xfer_line),
       .rank_mask   (rank_mask),

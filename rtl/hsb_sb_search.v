@@ -37,7 +37,6 @@ module hsb_sb_search #(
   localparam P = LOAD_PORTS;
   localparam LINE_BITS = 42;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
-  localparam DWORDS = 8;
   localparam RANK_BITS = 15;
 
   // youngest set bit, where the entries below the tail are the younger segment
@@ -57,15 +56,9 @@ module hsb_sb_search #(
     end
   endfunction
 
-  `include "hsb_byte_mask.vh"
-
-  reg [ 8*P-1:0] mask_reg;
-  reg [64*P-1:0] data_reg;
-
   genvar port;
   genvar entry;
   genvar lane;
-  genvar byte_index;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_store
       wire [LINE_BITS-1:0] line = store_line[lane*LINE_BITS+:LINE_BITS];
@@ -82,91 +75,28 @@ module hsb_sb_search #(
     end
 
     for (port = 0; port < P; port = port + 1) begin : g_port
-      wire [LINE_BITS-1:0] line = fwd_sb_addr[48*port+6+:LINE_BITS];
-      wire [2:0] dword = fwd_sb_addr[48*port+3+:3];
-      wire [DWORDS-1:0] dword_select = {{(DWORDS - 1) {1'b0}}, 1'b1} << dword;
-      wire [7:0] load_bytes = byte_mask(fwd_sb_size[2*port+:2], fwd_sb_addr[48*port+:3]);
-
-      // byte-major byte_cover so that each byte's youngest pick reads one slice
-      wire [8*N-1:0] byte_cover;
-      wire [64*N-1:0] word;
-
-      for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
-        wire hit = entry_search[entry] && entry_line[entry*LINE_BITS+:LINE_BITS] == line;
-        wire [DWORDS*8-1:0] bits_all = entry_mask[entry*64+:64];
-        wire [DWORDS*64-1:0] data_all = entry_data[entry*512+:512];
-        reg [7:0] entry_bits;
-        reg [63:0] entry_word;
-        integer position;
-
-        always @* begin
-          entry_bits = 8'd0;
-          entry_word = 64'd0;
-          for (position = 0; position < DWORDS; position = position + 1) begin
-            entry_bits = entry_bits | ({8{dword_select[position]}} & bits_all[8*position+:8]);
-            entry_word = entry_word | ({64{dword_select[position]}} & data_all[64*position+:64]);
-          end
-        end
-
-        for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_cover
-          assign byte_cover[byte_index*N+entry] = hit && entry_bits[byte_index];
-        end
-        assign word[entry*64+:64] = entry_word;
-      end
-
-      // stores still in the entry stage are younger than every entry
-      wire [1:0] lane_hit;
-      for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-        assign lane_hit[lane] = lane_store[lane] && lane_line[lane*LINE_BITS+:LINE_BITS] == line &&
-            lane_dword[lane*3+:3] == dword;
-      end
-
-      wire [ 7:0] found;
-      wire [63:0] value;
-
-      for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_byte
-        wire [N-1:0] covered = byte_cover[byte_index*N+:N];
-        wire [N-1:0] pick = youngest(covered, tail);
-        reg byte_found;
-        reg [7:0] byte_value;
-        integer source;
-
-        always @* begin
-          byte_value = 8'd0;
-          for (source = 0; source < N; source = source + 1)
-          byte_value = byte_value | ({8{pick[source]}} & word[source*64+8*byte_index+:8]);
-          byte_found = |covered;
-
-          if (lane_hit[0] && lane_bytes[byte_index]) begin
-            byte_found = 1'b1;
-            byte_value = lane_data[8*byte_index+:8];
-          end
-          if (lane_hit[1] && lane_bytes[8+byte_index]) begin
-            byte_found = 1'b1;
-            byte_value = lane_data[64+8*byte_index+:8];
-          end
-          if (!(byte_found && load_bytes[byte_index] && fwd_sb_valid[port])) begin
-            byte_found = 1'b0;
-            byte_value = 8'd0;
-          end
-        end
-
-        assign found[byte_index] = byte_found;
-        assign value[8*byte_index+:8] = byte_value;
-      end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          mask_reg[8*port+:8] <= 8'd0;
-        end else begin
-          mask_reg[8*port+:8] <= found;
-        end
-        data_reg[64*port+:64] <= value;
-      end
+      hsb_sb_forward #(
+          .SB_ENTRIES(SB_ENTRIES)
+      ) u_forward (
+          .clk         (clk),
+          .rst         (rst),
+          .load_valid  (fwd_sb_valid[port]),
+          .load_addr   (fwd_sb_addr[48*port+:48]),
+          .load_size   (fwd_sb_size[2*port+:2]),
+          .forward_mask(sb_fwd_mask[8*port+:8]),
+          .forward_data(sb_fwd_data[64*port+:64]),
+          .entry_search(entry_search),
+          .entry_line  (entry_line),
+          .entry_mask  (entry_mask),
+          .entry_data  (entry_data),
+          .tail        (tail),
+          .lane_store  (lane_store),
+          .lane_line   (lane_line),
+          .lane_dword  (lane_dword),
+          .lane_bytes  (lane_bytes),
+          .lane_data   (lane_data)
+      );
     end
   endgenerate
-
-  assign sb_fwd_mask = mask_reg;
-  assign sb_fwd_data = data_reg;
 
 endmodule
