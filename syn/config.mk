@@ -40,6 +40,10 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_ARGS = -noabc
+# the speed script of ABC had not mapped the SB after half an hour, so the
+# block is mapped with the area script, which keeps the buffering and sizing
+# steps of the speed script
+export ABC_AREA = 1
 
 # units stay whole so that cells and area can be given by unit
 export SYNTH_HIERARCHICAL = 1
