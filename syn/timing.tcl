@@ -5,8 +5,10 @@ set summary [open $::env(REPORTS_DIR)/hsb_summary.txt w]
 set path_limit 50000
 
 # the unit of an instance is its top-level instance; a pin drops its own name first
+# the database escapes brackets in instance names and the timer does not, so
+# both are compared without escapes
 proc unit_of { name is_pin } {
-  set parts [split $name /]
+  set parts [split [string map {\\ {}} $name] /]
   if { $is_pin } {
     set parts [lrange $parts 0 end-1]
   }
