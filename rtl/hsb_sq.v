@@ -64,16 +64,17 @@ module hsb_sq #(
   localparam integer ALLOC_LIMIT = SQ_ENTRIES - COMMIT_WIDTH;
 
   // byte lanes of an aligned access inside its doubleword
+  // the lanes are compared bit by bit rather than shifted, because synthesis
+  // tries to share every shift of every entry with every other one
   function [7:0] byte_mask;
     input [2:0] offset;
     input [1:0] size;
+    integer lane_index;
     begin
-      case (size)
-        2'd0: byte_mask = 8'h01 << offset;
-        2'd1: byte_mask = 8'h03 << {offset[2:1], 1'b0};
-        2'd2: byte_mask = 8'h0f << {offset[2], 2'b00};
-        default: byte_mask = 8'hff;
-      endcase
+      for (lane_index = 0; lane_index < 8; lane_index = lane_index + 1)
+      byte_mask[lane_index] = size == 2'd3 || (size == 2'd2 && lane_index[2] == offset[2]) ||
+          (size == 2'd1 && lane_index[2:1] == offset[2:1]) ||
+          (size == 2'd0 && lane_index[2:0] == offset);
     end
   endfunction
 
