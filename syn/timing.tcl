@@ -7,6 +7,8 @@ set path_limit 50000
 # the unit of an instance is its top-level instance; a pin drops its own name first
 # the database escapes brackets in instance names and the timer does not, so
 # both are compared without escapes
+# a unit below the size limit of hierarchical synthesis is flattened into the
+# top, and its submodules keep its instance name before a dot (u_l1.u_data)
 proc unit_of { name is_pin } {
   set parts [split [string map {\\ {}} $name] /]
   if { $is_pin } {
@@ -15,7 +17,7 @@ proc unit_of { name is_pin } {
   if { [llength $parts] < 2 } {
     return top
   }
-  return [lindex $parts 0]
+  return [lindex [split [lindex $parts 0] .] 0]
 }
 
 # worst slack per corner, then the worst path into each unit
