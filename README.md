@@ -137,9 +137,17 @@ the outbound channels, and the runner prints the largest over the run.
 
 ### Synthesis
 
-`make synth` runs the OpenROAD flow for ASAP7 (Yosys with the slang front
-end) on the large build and times the netlist with OpenSTA at the slow (WC)
-and fast (BC) corners at 400 MHz, before placement and without wire load.
+`make synth` runs the OpenROAD flow for ASAP7 on the large build and times
+the netlist with OpenSTA at the slow (WC) and fast (BC) corners at 400 MHz,
+before placement and without wire load. Yosys reads the RTL with the slang
+front end, and ABC maps it with the flow's area script, which ends with the
+same buffering and sizing steps as the speed script. Hierarchical synthesis
+keeps every module above the platform's limit of 1,000 NAND2 equivalents as
+a module of its own, so each unit and the line, read and forwarding modules
+of the SB are mapped separately. hsb_l1 and hsb_mshr_arb fall below the
+limit and are flattened into their parents, and the submodules of hsb_l1
+keep its instance name (`u_l1.u_data`).
+
 The constraints in `syn/constraints.sdc` give every port 500 ps of maximum
 input and output delay, 50 ps of minimum input delay and 0 ps of minimum
 output delay. Paths from `rst` are left out until placement buffers the reset
@@ -150,16 +158,47 @@ config, with the default parameters of the unit, which are those of the large
 build. `syn/report.py` prints the figures and fails on a missing or
 unreadable report or on negative slack.
 
-The whole large build did not finish synthesis (technology mapping still ran
-after 44 minutes on a shared machine), so the figures below were measured
-unit by unit with `make synth SYN_UNIT=<unit>`. At a unit's ports the 500 ps
-delays stand in for the neighbouring units, and paths that cross units are
-not timed. Slack is in picoseconds, area in square micrometres including the
-macros.
+The table gives the whole block as measured by `make synth`, with each
+unit's cells, area and the worst path that ends in it. Slack is in
+picoseconds, area in square micrometres including the macros. Synthesis took
+47 minutes and timing 4 minutes, wall-clock on a machine shared with other
+builds.
+
+| unit | cells | area | setup WC | setup BC | hold WC | hold BC |
+|---|---|---|---|---|---|---|
+| hsb_sq | 106,431 | 12,910 | 1,050.7 | 1,533.9 | 59.5 | 48.7 |
+| hsb_sb | 412,818 | 46,477 | 575.1 | 1,511.7 | 101.6 | 49.9 |
+| hsb_grp | 43,623 | 4,677 | -526.3 | 1,015.8 | 32.6 | 37.1 |
+| hsb_fwd | 3,782 | 502 | 1,284.5 | none | 32.6 | 36.7 |
+| hsb_l1 | 105,191 | 40,444 | -312.7 | 1,112.5 | 57.3 | 17.9 |
+| hsb_mshr | 156,827 | 20,796 | -774.1 | 894.0 | 64.9 | 45.3 |
+| hsb_snp | 8,797 | 1,185 | 1,282.0 | 1,819.0 | 61.0 | 37.2 |
+| hsb_cfg | 1,940 | 259 | 516.4 | 1,516.0 | 65.5 | 50.4 |
+| hsb_top | 19 | 2 | 1,051.2 | 1,319.3 | 87.8 | 43.2 |
+| total | 839,428 | 127,252 | -774.1 | 894.0 | 32.6 | 17.9 |
+
+The block misses 400 MHz at the slow corner, on two paths that the area
+script maps badly (see the known issues). The worst starts at `cfg_walk_way`
+in hsb_cfg, and the next, at -387.9 ps, runs from the line states in
+hsb_l1_state through the dirty-line search of hsb_l1_walk into hsb_grp. The
+notice path from its register in hsb_l1_pipe through hsb_fwd to the MSHR
+entries has 1,076.4 ps of setup slack at the slow corner (a report from the
+notice registers on the netlist of the same run). The timing script lists
+the worst path of each unit among the 50,000 worst endpoints of each check,
+and no path into hsb_fwd is among them at the fast corner.
+
+Before the whole block was measured, each unit was synthesized alone with
+`make synth SYN_UNIT=<unit>`, where the 500 ps port delays stand in for the
+neighbouring units and no path crosses a unit. The hsb_sb row was measured
+with the area script. The other rows were measured earlier with the speed
+script of ABC, and the hsb_sq row before its byte lanes were built without
+shifts, which took the resource-sharing pass of Yosys from more than a
+quarter of an hour to seconds.
 
 | unit | cells | area | setup WC | setup BC | hold WC | hold BC | run time |
 |---|---|---|---|---|---|---|---|
 | hsb_sq | 117,662 | 13,583 | 963.6 | 1,509.1 | 87.8 | 43.2 | 38 min 53 s |
+| hsb_sb | 415,187 | 46,475 | 352.9 | 1,103.6 | 32.6 | 42.1 | 38 min 15 s |
 | hsb_fwd | 3,572 | 489 | 1,094.1 | 1,311.9 | 32.6 | 36.7 | 40 s |
 | hsb_snp | 8,175 | 1,140 | 1,194.0 | 1,352.9 | 32.6 | 42.1 | 68 s |
 | hsb_mshr | 169,678 | 21,097 | 259.8 | 1,017.0 | 63.1 | 43.2 | 8 min 15 s |
@@ -168,12 +207,12 @@ macros.
 | hsb_cfg | 1,763 | 246 | 1,090.2 | 1,312.6 | 78.9 | 43.2 | 39 s |
 | hsb_l1, small build, before the notice register | 60,849 | 36,143 | 254.5 | 1,021.9 | 32.6 | 27.2 | 5 min 8 s |
 
-hsb_sb has no figures: its small build was still in technology mapping after
-19 minutes and was stopped. The hsb_l1 figures include its macros, 8
-fakeram7_256x256 and 15 fakeram7_128x64 in the large build and 16
-fakeram7_64x256 and 10 fakeram7_128x64 in the small one (`make synth
-SYN_UNIT=l1 SYN_BUILD=small`). Run times are wall-clock times on a machine
-shared with other builds.
+Most of the SB's area is its 16,384 data flops with their byte-write
+multiplexers (32 hsb_sb_line, 19,220 square micrometres together), the four
+bulk read ports (13,810) and the two forwarding searches (8,578). The hsb_l1
+figures include its macros, 8 fakeram7_256x256 and 15 fakeram7_128x64 in the
+large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
+(`make synth SYN_UNIT=l1 SYN_BUILD=small`).
 
 ## Known issues
 
@@ -191,15 +230,22 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   buffers, and each write-back holds its buffer for about 50 cycles at a
   40-cycle go-ahead. The figures move by several hundred cycles with small
   timing changes; no fix has been tried yet.
-- The whole block has not finished `make synth` (technology mapping still ran
-  after 44 minutes), there is no `make pnr`, and paths between units are not
-  timed. hsb_sb has no figures: its unit run was still in technology mapping
-  after 31 minutes, with about 250,000 generic cells, most of them in the
-  byte-write muxes of the data flops, the four bulk read ports and the
-  forwarding searches. The notice line now leaves hsb_l1 from a register, so
-  the path from it through hsb_fwd to the miss accept in hsb_mshr, added up
-  from unit figures, has about 700 ps of slack at the slow corner; it has not
-  been timed whole.
+- The whole block misses 400 MHz at the slow corner before placement, with
+  a worst setup slack of -774.1 ps (`make synth`, one run). Every path below
+  -387.9 ps starts at `cfg_walk_way` in hsb_cfg. ABC buffers each bit inside
+  hsb_l1_walk, where it selects the way of all 128 sets, as a chain of about
+  35 buffers that takes 1.8 ns of the 3.25 ns of the worst path. The paths
+  then run through the walk's dirty-line search and hsb_l1_pipe into hsb_mshr
+  (-774.1 ps at an MSHR state flop), hsb_grp (-526.3 ps), the tag copy address
+  (-312.7 ps) and the walk and pipeline registers (-191.0 and -163.6 ps). With
+  those paths left out, the worst is -387.9 ps, from `state_vec` in
+  hsb_l1_state to the probe registers of hsb_grp, where the area script maps
+  the walk's search over the sets as a chain of about 60 gates (2 ns). hsb_l1
+  synthesized alone fails on the same paths with the area script (-921.9 ps
+  from the `cfg_walk_way` port), while the earlier unit run with the speed
+  script met 400 MHz. No RTL fix has been tried. A registered one-hot copy of
+  the walk way and a search tree over the sets in hsb_l1_walk would take both
+  paths off the mapper's choices. There is no `make pnr`.
 - The coverage and formal targets do not exist yet.
 - Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
   the table because their lines are gone after the sequencer and SB rewrites.
