@@ -178,7 +178,7 @@ builds.
 | total | 839,428 | 127,252 | -774.1 | 894.0 | 32.6 | 17.9 |
 
 The block misses 400 MHz at the slow corner, on two paths that the area
-script maps badly (see the known issues). The worst starts at `cfg_walk_way`
+script maps badly and the speed script does not (see the known issues). The worst starts at `cfg_walk_way`
 in hsb_cfg, and the next, at -387.9 ps, runs from the line states in
 hsb_l1_state through the dirty-line search of hsb_l1_walk into hsb_grp. The
 notice path from its register in hsb_l1_pipe through hsb_fwd to the MSHR
@@ -242,10 +242,13 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   hsb_l1_state to the probe registers of hsb_grp, where the area script maps
   the walk's search over the sets as a chain of about 60 gates (2 ns). hsb_l1
   synthesized alone fails on the same paths with the area script (-921.9 ps
-  from the `cfg_walk_way` port), while the earlier unit run with the speed
-  script met 400 MHz. No RTL fix has been tried. A registered one-hot copy of
-  the walk way and a search tree over the sets in hsb_l1_walk would take both
-  paths off the mapper's choices. There is no `make pnr`.
+  from the `cfg_walk_way` port, `make synth SYN_UNIT=l1`) and meets 400 MHz
+  with the speed script (255.3 ps at the slow corner, `make synth SYN_UNIT=l1
+  ABC_AREA=0`, 8 min 39 s), so the failures come from the mapping script. The
+  whole block has not been run with the speed script, which did not map the
+  SB within half an hour. No RTL fix has been tried. A registered one-hot
+  copy of the walk way and a search tree over the sets in hsb_l1_walk would
+  take both paths off the mapper's choices. There is no `make pnr`.
 - The coverage and formal targets do not exist yet.
 - Mutants run in CI for hsb_sb and hsb_grp only. Rows M05, M09 and M20 left
   the table because their lines are gone after the sequencer and SB rewrites.
