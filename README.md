@@ -245,8 +245,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   from the `cfg_walk_way` port, `make synth SYN_UNIT=l1`) and meets 400 MHz
   with the speed script (255.3 ps at the slow corner, `make synth SYN_UNIT=l1
   ABC_AREA=0`, 8 min 39 s), so the failures come from the mapping script. The
-  whole block has not been run with the speed script, which did not map the
-  SB within half an hour. No RTL fix has been tried. A registered one-hot
+  speed script had not mapped the SB before its split after half an hour, and
+  the whole block with the split SB has not been run with it. No RTL fix has
+  been tried. A registered one-hot
   copy of the walk way and a search tree over the sets in hsb_l1_walk would
   take both paths off the mapper's choices. There is no `make pnr`.
 - The coverage and formal targets do not exist yet.
