@@ -27,31 +27,50 @@ module hsb_l1_walk #(
 
     // steps into the maintenance pipeline
     output wire                   step_valid,
-    output reg  [   SET_BITS-1:0] step_set,
+    output wire [   SET_BITS-1:0] step_set,
     output wire                   step_buffer,
     output wire [WB_IDX_BITS-1:0] step_wb_index,
     input  wire                   step_take,
     input  wire                   step_in_flight
 );
 
-  reg                       active_reg;
-  reg                       settled_reg;
-  reg                       finished_reg;
-  reg     [    L1_SETS-1:0] pending_reg;
-  reg                       hold_valid_reg;
-  reg     [WB_IDX_BITS-1:0] hold_index_reg;
+  reg                   active_reg;
+  reg                   settled_reg;
+  reg                   finished_reg;
+  reg [    L1_SETS-1:0] pending_reg;
+  reg                   hold_valid_reg;
+  reg [WB_IDX_BITS-1:0] hold_index_reg;
+
+  // The walked way is selected by a registered one-hot copy, because the encoded way fans
+  // out to every set and its decode would sit in front of the set search.
+  reg [    L1_WAYS-1:0] way_select_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      way_select_reg <= {L1_WAYS{1'b0}};
+    end else begin
+      way_select_reg <= {{(L1_WAYS - 1) {1'b0}}, 1'b1} << cfg_walk_way;
+    end
+  end
 
   // walked way of every set
-  reg     [    L1_SETS-1:0] way_valid;
-  reg     [    L1_SETS-1:0] way_dirty;
-  reg     [  2*L1_WAYS-1:0] set_state;
-  integer                   set;
+  reg     [  L1_SETS-1:0] way_valid;
+  reg     [  L1_SETS-1:0] way_dirty;
+  reg     [2*L1_WAYS-1:0] set_state;
+  integer                 set;
+  integer                 way;
 
   always @* begin
     for (set = 0; set < L1_SETS; set = set + 1) begin
       set_state      = state_vec[set*2*L1_WAYS+:2*L1_WAYS];
-      way_valid[set] = set_state[2*cfg_walk_way+:2] != `HSB_ST_I;
-      way_dirty[set] = set_state[2*cfg_walk_way+:2] == `HSB_ST_M;
+      way_valid[set] = 1'b0;
+      way_dirty[set] = 1'b0;
+      for (way = 0; way < L1_WAYS; way = way + 1) begin
+        way_valid[set] = way_valid[set]
+            | (way_select_reg[way] & (set_state[2*way+:2] != `HSB_ST_I));
+        way_dirty[set] = way_dirty[set]
+            | (way_select_reg[way] & (set_state[2*way+:2] == `HSB_ST_M));
+      end
     end
   end
 
@@ -61,21 +80,42 @@ module hsb_l1_walk #(
   wire [L1_SETS-1:0] live = pending_reg & way_valid;
   wire [L1_SETS-1:0] dirty_left = pending_reg & way_dirty;
   wire [L1_SETS-1:0] ready_sets = live & (hold_valid_reg ? {L1_SETS{1'b1}} : ~way_dirty);
-  reg                ready_found;
 
-  always @* begin
-    step_set    = {SET_BITS{1'b0}};
-    ready_found = 1'b0;
-    for (set = 0; set < L1_SETS; set = set + 1) begin
-      if (ready_sets[set] && !ready_found) begin
-        ready_found = 1'b1;
-        step_set    = set[SET_BITS-1:0];
+  // first ready set, as a tree over the sets
+  genvar level;
+  genvar node;
+  generate
+    for (level = 0; level <= SET_BITS; level = level + 1) begin : g_level
+      localparam NODES = L1_SETS >> level;
+      wire [         NODES-1:0] found;
+      wire [         NODES-1:0] dirty;
+      wire [NODES*SET_BITS-1:0] index;
+      if (level == 0) begin : g_leaf
+        assign found = ready_sets;
+        assign dirty = way_dirty;
+        for (node = 0; node < NODES; node = node + 1) begin : g_set
+          assign index[node*SET_BITS+:SET_BITS] = node;
+        end
+      end else begin : g_pair
+        for (node = 0; node < NODES; node = node + 1) begin : g_node
+          wire low = g_level[level-1].found[2*node];
+          assign found[node] = low | g_level[level-1].found[2*node+1];
+          assign dirty[node] = low ? g_level[level-1].dirty[2*node] :
+              g_level[level-1].dirty[2*node+1];
+          assign index[node*SET_BITS+:SET_BITS] = low ?
+              g_level[level-1].index[(2*node)*SET_BITS+:SET_BITS] :
+              g_level[level-1].index[(2*node+1)*SET_BITS+:SET_BITS];
+        end
       end
     end
-  end
+  endgenerate
+
+  wire ready_found = g_level[SET_BITS].found[0];
+  wire step_dirty = g_level[SET_BITS].dirty[0];
+  assign step_set = g_level[SET_BITS].index[SET_BITS-1:0];
 
   assign step_valid = skip_ok & ready_found;
-  assign step_buffer = hold_valid_reg & way_dirty[step_set];
+  assign step_buffer = hold_valid_reg & step_dirty;
   assign step_wb_index = hold_index_reg;
 
   // buffer hold
