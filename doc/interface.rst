@@ -519,8 +519,9 @@ What the L2 side must guarantee
   another hart (the snoop it sent is parked there).
 * A WriteBack is a transaction on its line: the go-ahead is sent when the
   line's earlier transactions have ended. A snoop to the line that arrives
-  before the go-ahead is answered from the write-back buffer, and the data
-  that follows the go-ahead is then marked cancelled.
+  before the go-ahead, or before the WriteBack itself has left, is answered
+  from the write-back buffer, and the data that follows the go-ahead is then
+  marked cancelled.
 * A CompAck follows every grant (data or dataless), and never a Nack or a
   go-ahead.
 * The block evicts clean lines (S or E) without a message, so the L2 side may

@@ -67,6 +67,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     record.opcode = opcode;
     record.line = line;
     record.start_cycle = cycle;
+    if (wb && port.given_to_snoop.erase(line)) record.snooped_with_data = true;
     port.txns[id] = record;
     if (wb) {
       size_t ordinary = 0;
@@ -152,6 +153,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
           for (auto& entry : port.txns)
             if (entry.second.opcode == 4 && entry.second.line == snoop.line) entry.second.snooped_with_data = true;
         }
+        if (opcode == 1 && state == 0) port.given_to_snoop.insert(snoop.line);
         if (opcode < 2 && state == 0) line_lost(core, snoop.line);
         if (opcode == 2) port.snoops_nacked++;
         else port.snoops_answered++;
@@ -237,6 +239,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     if (it != port.txns.end()) {
       if (msg.opcode == 0) {
         it->second.granted = true;
+        port.given_to_snoop.erase(it->second.line);
         port.granted_state[msg.id] = 1;
         port.present_at_grant[msg.id] = false;
         port.lost_since_grant.erase(msg.id);
@@ -262,6 +265,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
       auto it = port.txns.find(msg.id);
       if (it != port.txns.end()) {
         it->second.granted = true;
+        port.given_to_snoop.erase(it->second.line);
         port.granted_state[msg.id] = msg.state;
         port.present_at_grant[msg.id] = port.installed.count(it->second.line) != 0;
         port.lost_since_grant.erase(msg.id);
@@ -774,6 +778,7 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.installed.clear();
   port.present_at_grant.clear();
   port.lost_since_grant.clear();
+  port.given_to_snoop.clear();
   port.granted_state.clear();
   port.in_reset = true;
 

@@ -320,6 +320,9 @@ struct Port {
   bool wdat_ready = false;
   std::map<int, BlockTxn> txns;
   std::map<int, SnoopRec> snoops;
+  // lines given to a snoop with data and final state I since their last grant, so a
+  // WriteBack that leaves afterwards carries data that must be cancelled
+  std::set<uint64_t> given_to_snoop;
   std::array<bool, 256> snoop_busy{};
   uint64_t snoop_accepts[4] = {0, 0, 0, 0};
   // outputs held last cycle without a transfer
