@@ -78,6 +78,8 @@ rollback or a central arbiter.
 | `dv/tb/` | four-hart C++ Verilator testbench, home node and TSO reference |
 | `dv/unit/` | unit testbenches of hsb_sb and hsb_grp |
 | `dv/model/` | Murphi models of the protocol and the maintenance pipeline |
+| `dv/formal/` | SymbiYosys proofs of single units and their wrappers |
+| `dv/coverage/` | coverage report script, exclusions and known misses |
 | `dv/mutants/` | mutant table and its draw and run scripts |
 | `dv/tests/cases/` | test inputs written for this project |
 | `doc/` | interface specification, microarchitecture, protocol models, verification, design review |
@@ -100,13 +102,14 @@ the same RTL with the overrides in the Makefile (`G_small`).
 
 ## Running
 
-`make lint elab test` is the test command; `.ci/run` installs what it needs,
-runs it and then runs `make mutants` (every row of `dv/mutants/mutants.tsv`,
-as many rows at once as the machine has processors). `make model` runs the
-Murphi models, outside CI.
-`make synth` synthesizes and times the block with the OpenROAD flow that
-`FLOW_HOME` names, also outside CI. `make formal` runs the SymbiYosys proofs
-in `dv/formal` (see the verification document, section "Formal").
+`make lint elab test` is the test command. `.ci/run` installs what it needs,
+runs it, and then runs `make coverage` (line, branch and cover-point coverage
+from the data that the large build's top-level tests leave), `make formal`
+(the SymbiYosys proofs in `dv/formal`) and `make mutants` (every row of
+`dv/mutants/mutants.tsv`, as many rows at once as the machine has
+processors). `make model` runs the Murphi models and `make synth`
+synthesizes and times the block with the OpenROAD flow that `FLOW_HOME`
+names, both outside CI.
 
 ## Measured results
 
