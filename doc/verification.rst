@@ -1044,19 +1044,19 @@ must move with its code.
      - lines
      - reason
    * - ``rtl/hsb_mshr_entries.v``
-     - 300 to 301
+     - 302 to 303
      - default arm of the MSHR state case, whose register is reset and is
        written only with the nine listed states
    * - ``rtl/hsb_mshr_wb.v``
-     - 204 to 205
+     - 209 to 210
      - default arm of the write-back buffer state case, whose register is
        reset and is written only with the six listed states
 
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the large build, 57 tests passed and
-``reconfig_time_2`` failed as known.
+Measured by ``make coverage`` on the data of the large build's 67 top-level
+tests, which all passed.
 
 .. list-table::
    :header-rows: 1
@@ -1067,7 +1067,7 @@ Measured by ``make coverage`` on the large build, 57 tests passed and
      - branch arms hit
      - branch coverage
    * - ``hsb_sq``
-     - 99 of 99
+     - 98 of 98
      - 100.0 %
      - 34 of 34
      - 100.0 %
@@ -1077,40 +1077,40 @@ Measured by ``make coverage`` on the large build, 57 tests passed and
      - 18 of 18
      - 100.0 %
    * - ``hsb_sb``
-     - 105 of 105
-     - 100.0 %
-     - 111 of 112
-     - 99.1 %
-   * - ``hsb_grp``
      - 116 of 116
      - 100.0 %
-     - 138 of 138
+     - 115 of 116
+     - 99.1 %
+   * - ``hsb_grp``
+     - 109 of 109
+     - 100.0 %
+     - 134 of 134
      - 100.0 %
    * - ``hsb_l1``
-     - 196 of 196
+     - 198 of 198
      - 100.0 %
-     - 150 of 152
-     - 98.7 %
+     - 155 of 156
+     - 99.4 %
    * - ``hsb_mshr``
-     - 179 of 181
-     - 98.9 %
-     - 149 of 150
+     - 185 of 185
+     - 100.0 %
+     - 151 of 152
      - 99.3 %
    * - ``hsb_snp``
-     - 33 of 33
+     - 37 of 37
      - 100.0 %
-     - 59 of 62
-     - 95.2 %
+     - 65 of 68
+     - 95.6 %
    * - ``hsb_cfg``
      - 70 of 70
      - 100.0 %
      - 36 of 36
      - 100.0 %
    * - total
-     - 851 of 853
-     - 99.8 %
-     - 695 of 702
-     - 99.0 %
+     - 866 of 866
+     - 100.0 %
+     - 708 of 714
+     - 99.2 %
 
 ``hsb_top`` has no procedural code and so no points. The points that no test
 reached are these.
@@ -1120,18 +1120,14 @@ reached are these.
 
    * - place
      - not reached
-   * - ``hsb_mshr_obq.v`` 166 to 167
-     - two pushes into the outbound queue in one cycle
-   * - ``hsb_mshr_wb.v`` 218
+   * - ``hsb_mshr_wb.v`` 231
      - a snoop that takes a write-back buffer before the line's data is in it
-   * - ``hsb_l1_pipe.v`` 343
-     - an operation in M1 on the line that a walk step in M2 is writing back
-   * - ``hsb_l1_walk.v`` 121
+   * - ``hsb_l1_walk.v`` 161
      - the walk request still held after the walk has finished, which the
        change sequence never does
-   * - ``hsb_sb.v`` 599
+   * - ``hsb_sb.v`` 603
      - the drain timer at its saturation value of 65,535 cycles
-   * - ``hsb_snp.v`` 247
+   * - ``hsb_snp.v`` 249
      - a replayed snoop that finds its line locked again and parks a second
        time, which the rule that a lock phase starts only with the parking
        buffer empty should prevent
@@ -1152,61 +1148,61 @@ cores and both load ports.
    * - ``hsb_sb_checker.c_abc_join``
      - a store merges into an older entry of its line and joins the entries
        between them into its group, as store c does in the a-b-c pattern
-     - 63,599
+     - 68,977
    * - ``hsb_sb_checker.c_rank_conflict_stop``
      - a store whose line has the rank of a line of the open group ends
        coalescing (DR1)
-     - 23,916
+     - 26,019
    * - ``hsb_sb_checker.c_group_line_limit``
      - a sealed group of ``GROUP_LINES`` lines at the head of the buffer
-     - 132,483
+     - 124,721
    * - ``hsb_grp_checker.c_group_line_limit_unlock``
      - a group of ``GROUP_LINES`` lines (16 in the large build) unlocked
-     - 2,266
+     - 2,303
    * - ``hsb_grp_checker.c_group_sorted``
      - a group taken whose second line has a lower rank than its first, so
        its locks go in another order than its stores, as in opposite-order
        groups of two cores
-     - 758
+     - 851
    * - ``hsb_grp_checker.c_lock_failed_while_holding``
      - a lock operation fails while the group holds lower-ranked locks
-     - 5,864
+     - 7,503
    * - ``hsb_grp_checker.c_lock_phase_waits_for_parking``
      - a group waits to start its lock phase while the parking buffer holds
        snoops (DR2)
-     - 10,110
+     - 20,737
    * - ``hsb_snp_checker.c_accept_three``
      - three snoops accepted in three cycles (DR9)
-     - 65,539
+     - 142,769
    * - ``hsb_snp_checker.c_park``
      - a snoop parked on a locked line
-     - 4,331
+     - 7,146
    * - ``hsb_snp_checker.c_park_full``
      - every parking slot busy at once (DR2)
-     - 10
+     - 11
    * - ``hsb_snp_checker.c_replay``
      - a parked snoop replayed into the pipeline
-     - 4,329
+     - 7,137
    * - ``hsb_snp_checker.c_prefetch_nack``
      - a SnpUniquePrefetch to a locked line answered with SnpNack
-     - 2,081
+     - 3,210
    * - ``hsb_snp_checker.c_response_stalled``
      - a snoop response held by a low ``m_srsp_ready``
-     - 59,020
+     - 256,298
    * - ``hsb_mshr_checker.c_prefetch_nacked``
      - a Nack received for an own ReadUniquePrefetch
-     - 2,081
+     - 3,210
    * - ``hsb_mshr_checker.c_miss_return_retry``
      - a waiting load returned with reason 7 (DR5)
-     - 126
+     - 159
    * - ``hsb_fwd_checker.c_partial_queue_and_buffer``
      - a load partly covered by both an older queued store and a buffer
        entry, with bytes that neither covers
-     - 1
+     - 3
    * - ``hsb_l1_checker.c_way_disabled_locked``
      - a line locked in a way that firmware has already disabled, while the
        change drains
-     - 3,133
+     - 8,110
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
      - 0 (known miss)
@@ -1215,39 +1211,39 @@ cores and both load ports.
      - 0 (known miss)
    * - ``hsb_l1_checker.c_fill_without_buffer``
      - a fill with no write-back buffer that takes a clean or invalid way
-     - 852
+     - 1,792
    * - ``hsb_l1_checker.c_dataless_pinned``
      - a dataless grant to a pinned way (DR4)
-     - 1,375
+     - 2,350
    * - ``hsb_l1_checker.c_walk_waits_for_buffer``
      - a walk step for a dirty line waits outside the pipeline for a
        write-back buffer (DR9)
-     - 2,185
+     - 2,691
    * - ``hsb_l1_checker.c_walk_dirty_step``
      - a walk step on a dirty line
-     - 2,275
+     - 2,674
    * - ``hsb_l1_checker.c_walk_done``
      - a walk finished
-     - 30
+     - 86
    * - ``hsb_cfg_checker.c_shrink_old_epoch``
      - a change to a smaller modulus drains while old-epoch groups are in
        the buffer
-     - 24,007
+     - 92,133
    * - ``hsb_cfg_checker.c_change_old_epoch``
      - any change drains while old-epoch groups are in the buffer
-     - 82,340
+     - 279,850
    * - ``hsb_cfg_checker.c_change_seals``
      - a register write seals the open region
-     - 830
+     - 1,366
    * - ``hsb_cfg_checker.c_way_write_refused_many``
      - a WAY_ENABLE write that disables more than one way refused (DR8)
-     - 18
+     - 561
    * - ``hsb_cfg_checker.c_write_refused``
      - any refused register write
-     - 76
+     - 3,068
    * - ``hsb_cfg_checker.c_walk_done``
      - a change with a way walk completed
-     - 30
+     - 86
 
 Known misses
 ~~~~~~~~~~~~
