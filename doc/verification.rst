@@ -568,12 +568,12 @@ more than four cycles in a row.
 
 Both builds ran every reconfiguration test with the change sequence, the way
 walk and the ownership prefetches of this release, and all pass. The worst
-figures of ``reconfig_time_1`` to ``_3`` are 1,566, 1,760 and 1,892 cycles in
-the large build and 936 cycles in the small build. ``reconfig_time_2`` missed
-the limit with 2,136 cycles for a way disable on core 2 until a waiting
-CompAck got a turn on the snoop response channel under backpressure. The
-largest snoop answer age that the snoop checker reported over these runs was
-9 cycles.
+figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
+the large build and 1,076, 1,026 and 1,022 cycles in the small build.
+``reconfig_time_2`` missed the limit with 2,136 cycles for a way disable on
+core 2 until a waiting CompAck got a turn on the snoop response channel under
+backpressure. The largest snoop answer age that the snoop checker reported
+over these runs was 9 cycles.
 
 Stress tests
 ~~~~~~~~~~~~
@@ -664,11 +664,13 @@ with no fence behind them are not measured. No target exists for it.
      - four
      - 70 percent, bounded
 
-Both builds ran the six stress tests. Four runs stop on the bound MSHR
-checker's one-transaction-per-line assertion during a way disable, and are in
-the known-failure list. In three of them the home node also sees a WriteBack
-leave for a line whose ReadUnique or ReadUniquePrefetch is still open. The
-other runs pass with these figures.
+Both builds ran the six stress tests, and all pass. Before a victim's
+write-back buffer waited for the MSHRs open on its line (design review row
+R12), four of the twelve runs stopped on the bound MSHR checker's
+one-transaction-per-line assertion during a way disable, and in three of them
+the home node also saw a WriteBack leave for a line whose ReadUnique or
+ReadUniquePrefetch was still open. The figures of the current design are
+these.
 
 .. list-table::
    :header-rows: 1
@@ -677,27 +679,28 @@ other runs pass with these figures.
      - large: worst change, worst store to visibility (cycles)
      - small: worst change, worst store to visibility (cycles)
    * - ``stress_reconfig_1``
-     - 2,252, 3,980
-     - assertion at cycle 20,062
+     - 2,060, 3,936
+     - 1,384, 1,912
    * - ``stress_reconfig_2``
-     - 2,046, 4,001
-     - 1,186, 2,557
+     - 1,650, 4,220
+     - 1,492, 2,785
    * - ``stress_reconfig_3``
-     - assertion at cycle 21,139
-     - assertion at cycle 32,664
+     - 2,350, 5,035
+     - 1,546, 3,289
    * - ``stress_reset_1``
-     - 1,698, 4,061
-     - assertion at cycle 25,131
+     - 2,014, 4,575
+     - 1,398, 3,088
    * - ``stress_reset_2``
-     - 2,374, 4,832
-     - 1,294, 2,900
+     - 1,740, 3,314
+     - 1,232, 2,130
    * - ``stress_reset_3``
-     - assertion at cycle 12,411
-     - 1,240, 2,189
+     - 1,706, 3,429
+     - 1,238, 2,016
 
-Three of the large build's worst changes are modulus changes above 2,000
-cycles under the bounds of "Write-back budget", with go-aheads of at most 23
-cycles.
+Three changes of the large build took longer than 2,000 cycles: a modulus
+change in ``stress_reconfig_1`` and a way disable in ``stress_reset_1``
+within the bounds of "Write-back budget", and a way disable in
+``stress_reconfig_3``, whose outbound channels have no bound.
 
 Formal
 ------
@@ -911,11 +914,11 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - failed
      - known failures
    * - large, every test
-     - 57
+     - 67
      - 0
      - 0
    * - small, every test
-     - 57
+     - 67
      - 0
      - 0
 

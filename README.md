@@ -50,7 +50,10 @@ rollback or a central arbiter.
   locked copy.
 - 16 MSHRs with merged load waiters, the last reserved for ordered requests
   with its own write-back buffer, two-phase write-back with cancel, CompAck,
-  replay of waiting loads when a transaction ends without data.
+  replay of waiting loads when a transaction ends without data. A prefetch
+  that cannot be taken is refused, and the end of every prefetch is reported
+  to the sequencer. A victim's WriteBack waits until every transaction open
+  on its line has closed.
 - Snoops accepted by one fixed rule, parked when they hit a locked line (one
   slot per line of a group), Nacked when a prefetch snoop hits one, replayed
   after the unlock, and answered from write-back buffers; invalidation notices
@@ -127,8 +130,10 @@ requirements of the block.
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
 | committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.872 | 0.520 |
 | lines of that copy first owned through ReadUniquePrefetch | none | 3,987 of 4,000 | 3,963 of 4,000 |
-| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,892 | 936 |
-| the same, worst over every reconfiguration test | none | 3,326 | 1,950 |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,806 | 1,076 |
+| the same, worst over every other reconfiguration test | none | 2,166 | 1,074 |
+| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | none | 2,060 / 2,350 | 1,492 / 1,546 |
+| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,575 / 5,035 | 3,088 / 3,289 |
 | largest answer time of a snoop to an unlocked line, cycles, over every top-level test | at most 12 | 9 | 9 |
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
@@ -136,16 +141,18 @@ the copy is `copy_stream_cold`, and the change times come from
 `reconfig_time_1` to `_3` (full store traffic on four harts, snoops at the
 highest accepted rate, every line of the disabled way dirty, the L2 side's
 go-ahead within the bound of the interface specification), `firmware_*`,
-`way_disable_locked*`, `dr9_walk_snoops` and `commit_withheld` (see the
-verification chapter for how each measures). The snoop answer time is taken by
+`way_disable_locked*`, `dr9_walk_snoops` and `commit_withheld`, and from the
+stress tests `stress_reconfig_*` and `stress_reset_*`, whose random firmware
+mixes way disables, way enables and cap changes (see the verification chapter
+for how each measures). The snoop answer time is taken by
 the bound snoop checker for every snoop that was neither parked nor held up by
 the outbound channels, and the runner prints the largest over the run.
 
 ### Mutants
 
-`make mutants` ran the 30 rows of the mutant table on every unit, with
-`JOBS=2` and two rows at a time, on a shared eight-processor machine whose
-load average was between 3 and 11. It passed.
+`make mutants` ran the 30 rows of the mutant table on every unit inside the
+clean-clone run of `.ci/run`, with eight jobs and eight rows at a time on an
+eight-processor machine. It passed.
 
 | result | rows |
 |---|---|
@@ -154,10 +161,9 @@ load average was between 3 and 11. It passed.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-The run took 21.6 minutes and 41 minutes of processor time, of which the
-unchanged build took 5.6 minutes. The longest rows were M23 (5.5 minutes, a
-rebuild of `hsb_sq` on one job), the `hsb_sb` unit rows (1 to 5 minutes each)
-and M11 (3 minutes of proof).
+The unchanged tree was built in 109 s and the rows took 554 s. The longest
+rows were M23 (7.4 minutes, a rebuild of `hsb_sq` on one job), the `hsb_sb`
+unit rows (up to 5 minutes) and M11 (2.5 minutes of proof).
 
 ### Synthesis
 
@@ -185,31 +191,33 @@ unreadable report or on negative slack.
 The table gives the whole block as measured by `make synth`, with each
 unit's cells, area and the worst path that ends in it. Slack is in
 picoseconds, area in square micrometres including the macros. Synthesis took
-47 minutes and timing 4 minutes, wall-clock on a machine shared with other
-builds.
+36 minutes and the whole target about 41, wall-clock on a machine shared
+with other builds.
 
 | unit | cells | area | setup WC | setup BC | hold WC | hold BC |
 |---|---|---|---|---|---|---|
-| hsb_sq | 106,431 | 12,910 | 1,050.7 | 1,533.9 | 59.5 | 48.7 |
-| hsb_sb | 412,818 | 46,477 | 575.1 | 1,511.7 | 101.6 | 49.9 |
-| hsb_grp | 43,623 | 4,677 | -526.3 | 1,015.8 | 32.6 | 37.1 |
-| hsb_fwd | 3,782 | 502 | 1,284.5 | none | 32.6 | 36.7 |
-| hsb_l1 | 105,191 | 40,444 | -312.7 | 1,112.5 | 57.3 | 17.9 |
-| hsb_mshr | 156,827 | 20,796 | -774.1 | 894.0 | 64.9 | 45.3 |
-| hsb_snp | 8,797 | 1,185 | 1,282.0 | 1,819.0 | 61.0 | 37.2 |
-| hsb_cfg | 1,940 | 259 | 516.4 | 1,516.0 | 65.5 | 50.4 |
-| hsb_top | 19 | 2 | 1,051.2 | 1,319.3 | 87.8 | 43.2 |
-| total | 839,428 | 127,252 | -774.1 | 894.0 | 32.6 | 17.9 |
+| hsb_sq | 108,166 | 13,070 | 1,038.9 | 1,526.0 | 59.5 | 48.7 |
+| hsb_sb | 413,931 | 46,448 | 593.8 | 1,521.5 | 101.6 | 49.9 |
+| hsb_grp | 47,145 | 5,011 | 282.3 | 1,437.4 | 100.8 | 49.4 |
+| hsb_fwd | 3,762 | 502 | 1,121.8 | 1,785.3 | 32.6 | 36.7 |
+| hsb_l1 | 108,962 | 40,736 | 259.2 | 1,417.8 | 57.3 | 16.4 |
+| hsb_mshr | 159,576 | 21,119 | 247.2 | 1,412.8 | 82.9 | 45.3 |
+| hsb_snp | 8,540 | 1,164 | 1,110.6 | 1,826.3 | 53.3 | 37.2 |
+| hsb_cfg | 1,940 | 259 | 542.4 | 1,516.0 | 65.5 | 50.4 |
+| hsb_top | 32 | 3 | 972.1 | 1,319.3 | 87.8 | 43.2 |
+| total | 852,054 | 128,312 | 247.2 | 1,319.3 | 32.6 | 16.4 |
 
-The block misses 400 MHz at the slow corner, on two paths that the area
-script maps badly and the speed script does not (see the known issues). The worst starts at `cfg_walk_way`
-in hsb_cfg, and the next, at -387.9 ps, runs from the line states in
-hsb_l1_state through the dirty-line search of hsb_l1_walk into hsb_grp. The
-notice path from its register in hsb_l1_pipe through hsb_fwd to the MSHR
-entries has 1,076.4 ps of setup slack at the slow corner (a report from the
-notice registers on the netlist of the same run). The timing script lists
-the worst path of each unit among the 50,000 worst endpoints of each check,
-and no path into hsb_fwd is among them at the fast corner.
+The block meets 400 MHz at both corners before placement. The first run of
+the whole block missed it by 774.1 ps at the slow corner. Every failing path
+started at `cfg_walk_way`, which the area script buffered inside hsb_l1_walk
+as a chain of about 35 buffers because it selected the way of all 128 sets,
+and the next worst (-387.9 ps) ran through the walk's search over the sets,
+mapped as a chain of about 60 gates. The walk now selects its way through a
+registered one-hot copy and finds the next set with a tree, which took
+hsb_l1 alone from -921.9 ps to 219.8 ps at the slow corner with the area
+script (`make synth SYN_UNIT=l1`) and the whole block to the figures above.
+The timing script lists the worst path of each unit among the 50,000 worst
+endpoints of each check.
 
 Before the whole block was measured, each unit was synthesized alone with
 `make synth SYN_UNIT=<unit>`, where the 500 ps port delays stand in for the
@@ -243,44 +251,39 @@ large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- Changes that the tests time but do not check against the 2,000-cycle limit
-  still take longer on the large build. `dr9_walk_snoops` (slow ownership
-  grants for the shared lines and snoops at the highest accepted rate) saw a
-  way disable take 2,136 cycles and a way enable 3,326, and
-  `firmware_modulus` saw a modulus change take 2,036 cycles. Nearly all of
-  that time is the drain of the old-epoch groups, whose lock phases wait on
+- The 2,000-cycle change target holds in `reconfig_time_1` to `_3` on both
+  builds, but other runs of the large build took longer: in
+  `dr9_walk_snoops` (slow ownership grants for the shared lines, snoops at
+  the highest accepted rate) a way enable took 2,166 cycles and a way disable
+  2,024, and in the random stress tests a modulus change took 2,060 cycles
+  and a way disable 2,014 within the write-back budget, and a way disable
+  2,350 with the outbound channels ready half the time and no bound. Nearly
+  all of it is the drain of the old-epoch groups, whose lock phases wait on
   ordered requests that the home holds while other harts keep the same lines
-  locked. The figures move by hundreds of cycles with small timing changes.
-- The whole block misses 400 MHz at the slow corner before placement, with
-  a worst setup slack of -774.1 ps (`make synth`, one run). Every path below
-  -387.9 ps starts at `cfg_walk_way` in hsb_cfg. ABC buffers each bit inside
-  hsb_l1_walk, where it selects the way of all 128 sets, as a chain of about
-  35 buffers that takes 1.8 ns of the 3.25 ns of the worst path. The paths
-  then run through the walk's dirty-line search and hsb_l1_pipe into hsb_mshr
-  (-774.1 ps at an MSHR state flop), hsb_grp (-526.3 ps), the tag copy address
-  (-312.7 ps) and the walk and pipeline registers (-191.0 and -163.6 ps). With
-  those paths left out, the worst is -387.9 ps, from `state_vec` in
-  hsb_l1_state to the probe registers of hsb_grp, where the area script maps
-  the walk's search over the sets as a chain of about 60 gates (2 ns). hsb_l1
-  synthesized alone fails on the same paths with the area script (-921.9 ps
-  from the `cfg_walk_way` port, `make synth SYN_UNIT=l1`) and meets 400 MHz
-  with the speed script (255.3 ps at the slow corner, `make synth SYN_UNIT=l1
-  ABC_AREA=0`, 8 min 39 s), so the failures come from the mapping script. The
-  speed script had not mapped the SB before its split after half an hour, and
-  the whole block with the split SB has not been run with it. No RTL fix has
-  been tried. A registered one-hot
-  copy of the walk way and a search tree over the sets in hsb_l1_walk would
-  take both paths off the mapper's choices. There is no `make pnr`.
+  locked. Two fixes were tried: a walk that starts while the old epoch
+  drains, withdrawn because it broke a passing small-build test, and a turn
+  for a waiting CompAck on the snoop response channel, which is in. The
+  figures move by hundreds of cycles with small timing changes.
+- Timing is checked after synthesis only, without placement, wire load or
+  clock tree, and there is no `make pnr`. The block is mapped with ABC's
+  area script, because the speed script had not mapped the SB after half an
+  hour before its split; the whole block has not been run with the speed
+  script since.
 - The proofs of `make formal` run at small sizes only. The hsb_grp proofs
   are bounded at depth 16 and the hsb_snp parking proof at depth 12, because
-  neither a full proof nor a deeper bound finished within five minutes. No proof covers the answer time of a
-  parked snoop after the unlock, or the lock rules of hsb_l1 (a locked line
-  is never evicted, downgraded or supplied), which only the bound checkers
-  assert in simulation.
-- The mutant run takes about 40 minutes of processor time. The half-hour CI
-  budget leaves it about 8 minutes, which needs about six free processors.
-  This is estimated from the processor time and was not measured on a CI
-  machine.
+  neither a full proof nor a deeper bound finished within five minutes. No
+  proof covers the answer time of a parked snoop after the unlock, or the
+  lock rules of hsb_l1 (a locked line is never evicted, downgraded or
+  supplied), which only the bound checkers assert in simulation.
+- `.ci/run` took 27 minutes on a clean clone on an eight-processor machine
+  that a synthesis run shared, 11 of them in the mutant run, and used 83
+  minutes of processor time. It has not been timed on fewer processors, where
+  it would take longer than the half-hour aim.
+- Line coverage counts only procedural code, because Verilator puts no line
+  point on a continuous assignment. Two cover points were never hit
+  (`c_fill_all_locked`, a load fill into a set with every enabled way
+  locked, and `c_fill_keep`, a data grant that finds its line dirty or
+  locked), and both stand in `dv/coverage/known_misses.txt`.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
@@ -288,8 +291,13 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   loads, and the sequencer waits for every line of a group before its first
   lock and looks only one group ahead.
   In a test with two lines that every core shares and snoops at a high rate,
-  a store took up to about 9,000 cycles to become visible; no test measures
-  store-to-visibility time.
+  a store took up to about 9,000 cycles to become visible. Only the stress
+  tests measure the time from commit to visibility, and only for stores
+  followed by a fence.
+- A prefetch that hsb_mshr keeps refusing has no time-out of its own: the
+  head group's first lock waits until an MSHR frees for its line. A line
+  Nacked while the other group's probe of it is still in flight can get one
+  more prefetch.
 - In narrow mode a prefetch for the next group and the head group's ordered
   request were seen evicting each other's line in a set with seven enabled
   ways for about 1,000 cycles before the drain went on.
