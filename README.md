@@ -277,8 +277,7 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   supplied), which only the bound checkers assert in simulation.
 - `.ci/run` took 27 minutes on a clean clone on an eight-processor machine
   that a synthesis run shared, 11 of them in the mutant run, and used 83
-  minutes of processor time. It has not been timed on fewer processors, where
-  it would take longer than the half-hour aim.
+  minutes of processor time. It has not been timed on fewer processors.
 - Line coverage counts only procedural code, because Verilator puts no line
   point on a continuous assignment. Two cover points were never hit
   (`c_fill_all_locked`, a load fill into a set with every enabled way
