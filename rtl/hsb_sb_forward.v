@@ -30,22 +30,7 @@ module hsb_sb_forward #(
   localparam LINE_BITS = 42;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
 
-  // youngest set bit, where the entries below the tail are the younger segment
-  function automatic [N-1:0] youngest;
-    input [N-1:0] candidates;
-    input [IDX_BITS-1:0] tail_index;
-    reg [N-1:0] below;
-    reg [N-1:0] part;
-    reg [N-1:0] higher;
-    integer step;
-    begin
-      below  = ~({N{1'b1}} << tail_index);
-      part   = ((candidates & below) != {N{1'b0}}) ? (candidates & below) : (candidates & ~below);
-      higher = part >> 1;
-      for (step = 1; step < N; step = step * 2) higher = higher | (higher >> step);
-      youngest = part & ~higher;
-    end
-  endfunction
+  `include "hsb_sb_youngest.vh"
 
   `include "hsb_byte_mask.vh"
 

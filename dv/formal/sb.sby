@@ -25,6 +25,7 @@ setundef -anyseq
 [files]
 rtl/hsb_defs.vh ../../rtl/hsb_defs.vh
 rtl/hsb_byte_mask.vh ../../rtl/hsb_byte_mask.vh
+rtl/hsb_sb_youngest.vh ../../rtl/hsb_sb_youngest.vh
 rtl/hsb_sb_search.v ../../rtl/hsb_sb_search.v
 rtl/hsb_sb.v ../../rtl/hsb_sb.v
 rtl/hsb_sb_line.v ../../rtl/hsb_sb_line.v

@@ -306,9 +306,7 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   two-line groups, two ranks), and a group together with a load miss on one
   block is checked only by a hand run that did not finish.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
-  is repeated between the top-level test files, and the function that picks
-  the youngest SB entry is written out in both hsb_sb_search and
-  hsb_sb_forward.
+  is repeated between the top-level test files.
 - The TSO checker leaves out of the coherence order a store that became
   visible inside its own block and was then lost with the dirty line in a
   reset, so loads of such bytes after a reset are checked less strictly.
