@@ -1,6 +1,11 @@
 `ifndef HSB_DEFS_VH
 `define HSB_DEFS_VH
 
+// line address, line data and data beat widths
+`define HSB_LINE_ADDR_BITS 42
+`define HSB_LINE_DATA_BITS 512
+`define HSB_BEAT_BITS      256
+
 // sq entry kinds
 `define HSB_KIND_STORE 2'd0
 `define HSB_KIND_FENCE 2'd1

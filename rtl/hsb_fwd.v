@@ -45,7 +45,7 @@ module hsb_fwd #(
 
     // l1 tags and data
     output wire [LOAD_PORTS-1:0] fwd_l1_tag_valid,
-    output wire [42*LOAD_PORTS-1:0] fwd_l1_tag_line,
+    output wire [`HSB_LINE_ADDR_BITS*LOAD_PORTS-1:0] fwd_l1_tag_line,
     input wire [LOAD_PORTS-1:0] l1_fwd_tag_grant,
     input wire [LOAD_PORTS-1:0] l1_fwd_hit,
     input wire [LOAD_PORTS*$clog2(L1_WAYS)-1:0] l1_fwd_way,
@@ -54,11 +54,11 @@ module hsb_fwd #(
     output wire [LOAD_PORTS*$clog2(L1_WAYS)-1:0] fwd_l1_data_way,
     output wire [LOAD_PORTS-1:0] fwd_l1_data_half,
     input wire [LOAD_PORTS-1:0] l1_fwd_data_grant,
-    input wire [256*LOAD_PORTS-1:0] l1_fwd_data,
+    input wire [`HSB_BEAT_BITS*LOAD_PORTS-1:0] l1_fwd_data,
 
     // misses
     output wire [LOAD_PORTS-1:0] fwd_mshr_valid,
-    output wire [42*LOAD_PORTS-1:0] fwd_mshr_line,
+    output wire [`HSB_LINE_ADDR_BITS*LOAD_PORTS-1:0] fwd_mshr_line,
     output wire [LOAD_PORTS*LOAD_ID_BITS-1:0] fwd_mshr_id,
     output wire [6*LOAD_PORTS-1:0] fwd_mshr_offset,
     output wire [2*LOAD_PORTS-1:0] fwd_mshr_size,
@@ -66,7 +66,7 @@ module hsb_fwd #(
 
     // notices
     input wire l1_notice_valid,
-    input wire [41:0] l1_notice_line
+    input wire [`HSB_LINE_ADDR_BITS-1:0] l1_notice_line
 );
 
   localparam P = LOAD_PORTS;
@@ -75,7 +75,7 @@ module hsb_fwd #(
   localparam SET_BITS = $clog2(L1_SETS);
   localparam WAY_BITS = $clog2(L1_WAYS);
   localparam ADDR_BITS = 48;
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam REASON_BITS = 3;
 
   function [7:0] byte_mask;
@@ -238,7 +238,7 @@ module hsb_fwd #(
       // dropped it, but its response reaches the core first, because the notice comes a cycle
       // after the change and hsb_snp registers it again.
       wire s2_notice = l1_notice_valid & (l1_notice_line == s2_line_reg);
-      wire [255:0] half_line = l1_fwd_data[256*port+:256];
+      wire [`HSB_BEAT_BITS-1:0] half_line = l1_fwd_data[`HSB_BEAT_BITS*port+:`HSB_BEAT_BITS];
       wire [63:0] cache_doubleword = half_line[64*s2_offset_reg[4:3]+:64];
       wire [63:0] doubleword = s2_use_cache_reg ? cache_doubleword : s2_forwarded_reg;
       wire [63:0] aligned = (doubleword >> {s2_offset_reg[2:0], 3'b000}) & size_mask(s2_size_reg);

@@ -16,34 +16,34 @@ module hsb_grp #(
     input wire cfg_lock_hold,
 
     // sb head item
-    input  wire                                     sb_grp_valid,
-    input  wire [                              1:0] sb_grp_kind,
-    input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_head,
-    input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
-    input  wire [                   EPOCH_BITS-1:0] sb_grp_epoch,
-    input  wire                                     sb_grp_next_valid,
-    input  wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
-    input  wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
-    input  wire [                              3:0] sb_grp_amo_op,
+    input  wire                                      sb_grp_valid,
+    input  wire [                               1:0] sb_grp_kind,
+    input  wire [            $clog2(SB_ENTRIES)-1:0] sb_grp_head,
+    input  wire [         $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
+    input  wire [                    EPOCH_BITS-1:0] sb_grp_epoch,
+    input  wire                                      sb_grp_next_valid,
+    input  wire [            $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
+    input  wire [         $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
+    input  wire [                               3:0] sb_grp_amo_op,
     /* verilator lint_off UNUSEDSIGNAL */
     // an amo is aligned, so its two low offset bits are zero
-    input  wire [                              5:0] sb_grp_amo_offset,
+    input  wire [                               5:0] sb_grp_amo_offset,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                              1:0] sb_grp_amo_size,
-    input  wire [                             63:0] sb_grp_amo_operand,
-    input  wire [                SB_ENTRIES*42-1:0] sb_entry_line,
-    input  wire [                   SB_ENTRIES-1:0] sb_entry_full,
-    output wire                                     grp_sb_merge_valid,
-    output wire [           $clog2(SB_ENTRIES)-1:0] grp_sb_merge_index,
-    output wire [                            511:0] grp_sb_merge_data,
-    output wire [BULK_PORTS*$clog2(SB_ENTRIES)-1:0] grp_sb_read_index,
-    input  wire [               BULK_PORTS*512-1:0] sb_grp_read_data,
-    output wire                                     grp_sb_done,
+    input  wire [                               1:0] sb_grp_amo_size,
+    input  wire [                              63:0] sb_grp_amo_operand,
+    input  wire [SB_ENTRIES*`HSB_LINE_ADDR_BITS-1:0] sb_entry_line,
+    input  wire [                    SB_ENTRIES-1:0] sb_entry_full,
+    output wire                                      grp_sb_merge_valid,
+    output wire [            $clog2(SB_ENTRIES)-1:0] grp_sb_merge_index,
+    output wire [           `HSB_LINE_DATA_BITS-1:0] grp_sb_merge_data,
+    output wire [ BULK_PORTS*$clog2(SB_ENTRIES)-1:0] grp_sb_read_index,
+    input  wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] sb_grp_read_data,
+    output wire                                      grp_sb_done,
 
     // maintenance pipeline requests
     output wire                           grp_l1_valid,
     output wire [                    1:0] grp_l1_op,
-    output wire [                   41:0] grp_l1_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] grp_l1_line,
     output wire [$clog2(GROUP_LINES)-1:0] grp_l1_slot,
     output wire                           grp_l1_need_data,
     output wire                           grp_l1_pass,
@@ -59,35 +59,35 @@ module hsb_grp #(
     input  wire                           l1_rdata_valid,
     input  wire [                    1:0] l1_rdata_dest,
     input  wire [                    7:0] l1_rdata_tag,
-    input  wire [                  511:0] l1_rdata,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] l1_rdata,
 
     // bulk write and unlock
-    output wire [                BULK_PORTS-1:0] grp_l1_bw_valid,
-    output wire [BULK_PORTS*$clog2(L1_SETS)-1:0] grp_l1_bw_set,
-    output wire [BULK_PORTS*$clog2(L1_WAYS)-1:0] grp_l1_bw_way,
-    output wire [            BULK_PORTS*512-1:0] grp_l1_bw_data,
-    input  wire [                BULK_PORTS-1:0] l1_grp_bw_grant,
-    output wire                                  grp_l1_unlock,
+    output wire [                    BULK_PORTS-1:0] grp_l1_bw_valid,
+    output wire [    BULK_PORTS*$clog2(L1_SETS)-1:0] grp_l1_bw_set,
+    output wire [    BULK_PORTS*$clog2(L1_WAYS)-1:0] grp_l1_bw_way,
+    output wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] grp_l1_bw_data,
+    input  wire [                    BULK_PORTS-1:0] l1_grp_bw_grant,
+    output wire                                      grp_l1_unlock,
 
     // ownership requests
     output wire                           grp_mshr_pf_valid,
-    output wire [                   41:0] grp_mshr_pf_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] grp_mshr_pf_line,
     input  wire                           mshr_grp_pf_ready,
     input  wire                           mshr_grp_pf_fill_valid,
-    input  wire [                   41:0] mshr_grp_pf_fill_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] mshr_grp_pf_fill_line,
     input  wire                           mshr_grp_pf_nack_valid,
-    input  wire [                   41:0] mshr_grp_pf_nack_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] mshr_grp_pf_nack_line,
     output wire                           grp_mshr_ord_valid,
-    output wire [                   41:0] grp_mshr_ord_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] grp_mshr_ord_line,
     output wire                           grp_mshr_ord_upgrade,
     output wire [    $clog2(L1_WAYS)-1:0] grp_mshr_ord_way,
     output wire [$clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
     input  wire                           mshr_grp_ord_ready,
 
     // fills taken by the maintenance pipeline
-    input wire        mshr_l1_fill_valid,
-    input wire [41:0] mshr_l1_fill_line,
-    input wire        l1_mshr_fill_ready,
+    input wire                           mshr_l1_fill_valid,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] mshr_l1_fill_line,
+    input wire                           l1_mshr_fill_ready,
 
     input wire snp_park_empty,
 
@@ -99,7 +99,7 @@ module hsb_grp #(
     output wire        grp_ev_group
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam SB_IDX_BITS = $clog2(SB_ENTRIES);
   localparam SET_BITS = $clog2(L1_SETS);
   localparam WAY_BITS = $clog2(L1_WAYS);
@@ -464,8 +464,8 @@ module hsb_grp #(
       wire offer = state_write && slot < count_reg && !rst;
       wire [ROUND_BITS-1:0] round_next = round_reg + {{(ROUND_BITS - 1) {1'b0}}, 1'b1};
       wire [COUNT_BITS-1:0] slot_next = {round_next, PORT_INDEX};
-      wire [511:0] read_data = sb_grp_read_data[p*512+:512];
-      reg [511:0] write_data;
+      wire [`HSB_LINE_DATA_BITS-1:0] read_data = sb_grp_read_data[p*`HSB_LINE_DATA_BITS+: `HSB_LINE_DATA_BITS];
+      reg [`HSB_LINE_DATA_BITS-1:0] write_data;
 
       // amo result replaces its doubleword
       always @* begin
@@ -477,7 +477,7 @@ module hsb_grp #(
       assign grp_l1_bw_valid[p] = offer;
       assign grp_l1_bw_set[p*SET_BITS+:SET_BITS] = line_reg[slot[SLOT_BITS-1:0]][SET_BITS-1:0];
       assign grp_l1_bw_way[p*WAY_BITS+:WAY_BITS] = way_reg[slot[SLOT_BITS-1:0]];
-      assign grp_l1_bw_data[p*512+:512] = write_data;
+      assign grp_l1_bw_data[p*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS] = write_data;
       assign grp_sb_read_index[p*SB_IDX_BITS+:SB_IDX_BITS] = entry_of(head_reg, slot);
 
       always @(posedge clk) begin

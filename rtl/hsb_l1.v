@@ -18,23 +18,23 @@ module hsb_l1 #(
     output wire                       l1_walk_done,
 
     // load lookups
-    input  wire [                LOAD_PORTS-1:0] fwd_l1_tag_valid,
-    input  wire [             42*LOAD_PORTS-1:0] fwd_l1_tag_line,
-    output wire [                LOAD_PORTS-1:0] l1_fwd_tag_grant,
-    output wire [                LOAD_PORTS-1:0] l1_fwd_hit,
-    output wire [$clog2(L1_WAYS)*LOAD_PORTS-1:0] l1_fwd_way,
-    input  wire [                LOAD_PORTS-1:0] fwd_l1_data_valid,
-    input  wire [$clog2(L1_SETS)*LOAD_PORTS-1:0] fwd_l1_data_set,
-    input  wire [$clog2(L1_WAYS)*LOAD_PORTS-1:0] fwd_l1_data_way,
-    input  wire [                LOAD_PORTS-1:0] fwd_l1_data_half,
-    output wire [                LOAD_PORTS-1:0] l1_fwd_data_grant,
-    output wire [            256*LOAD_PORTS-1:0] l1_fwd_data,
+    input  wire [                    LOAD_PORTS-1:0] fwd_l1_tag_valid,
+    input  wire [`HSB_LINE_ADDR_BITS*LOAD_PORTS-1:0] fwd_l1_tag_line,
+    output wire [                    LOAD_PORTS-1:0] l1_fwd_tag_grant,
+    output wire [                    LOAD_PORTS-1:0] l1_fwd_hit,
+    output wire [    $clog2(L1_WAYS)*LOAD_PORTS-1:0] l1_fwd_way,
+    input  wire [                    LOAD_PORTS-1:0] fwd_l1_data_valid,
+    input  wire [    $clog2(L1_SETS)*LOAD_PORTS-1:0] fwd_l1_data_set,
+    input  wire [    $clog2(L1_WAYS)*LOAD_PORTS-1:0] fwd_l1_data_way,
+    input  wire [                    LOAD_PORTS-1:0] fwd_l1_data_half,
+    output wire [                    LOAD_PORTS-1:0] l1_fwd_data_grant,
+    output wire [     `HSB_BEAT_BITS*LOAD_PORTS-1:0] l1_fwd_data,
 
     // snoops
     input  wire                           snp_l1_valid,
     input  wire                           snp_l1_replay,
     input  wire [                    1:0] snp_l1_opcode,
-    input  wire [                   41:0] snp_l1_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] snp_l1_line,
     input  wire [      SNOOP_ID_BITS-1:0] snp_l1_id,
     input  wire [$clog2(GROUP_LINES)-1:0] snp_l1_slot,
     output wire                           l1_snp_ready,
@@ -44,13 +44,13 @@ module hsb_l1 #(
     output wire                           l1_snp_res_replay,
     output wire [      SNOOP_ID_BITS-1:0] l1_snp_res_id,
     output wire [                    1:0] l1_snp_res_opcode,
-    output wire [                   41:0] l1_snp_res_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] l1_snp_res_line,
     output wire [$clog2(GROUP_LINES)-1:0] l1_snp_res_slot,
 
     // fills
     input  wire                           mshr_l1_fill_valid,
     input  wire [      $clog2(MSHRS)-1:0] mshr_l1_fill_id,
-    input  wire [                   41:0] mshr_l1_fill_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] mshr_l1_fill_line,
     input  wire                           mshr_l1_fill_state,
     input  wire                           mshr_l1_fill_lock,
     input  wire                           mshr_l1_fill_dataless,
@@ -59,35 +59,35 @@ module hsb_l1 #(
     input  wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
     input  wire                           mshr_l1_fill_wb_valid,
     input  wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_fill_wb_index,
-    input  wire [                  511:0] mshr_l1_fill_data,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] mshr_l1_fill_data,
     output wire                           l1_mshr_fill_ready,
     output wire                           l1_mshr_fill_done_valid,
     output wire [      $clog2(MSHRS)-1:0] l1_mshr_fill_done_id,
     output wire                           l1_mshr_fill_done_alloc,
     output wire                           l1_mshr_fill_done_victim,
-    output wire [                   41:0] l1_mshr_fill_done_victim_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] l1_mshr_fill_done_victim_line,
 
     // write-back buffers
-    input  wire [        WB_BUFFERS-1:0] mshr_wb_valid,
-    input  wire [     42*WB_BUFFERS-1:0] mshr_wb_line,
-    output wire                          l1_mshr_wb_take_valid,
-    output wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
-    output wire [     SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
+    input  wire [                    WB_BUFFERS-1:0] mshr_wb_valid,
+    input  wire [`HSB_LINE_ADDR_BITS*WB_BUFFERS-1:0] mshr_wb_line,
+    output wire                                      l1_mshr_wb_take_valid,
+    output wire [            $clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
+    output wire [                 SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
 
     // walk write-back buffers
-    output wire                          l1_mshr_walk_claim,
-    input  wire                          mshr_l1_walk_spare_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] mshr_l1_walk_spare_index,
-    output wire                          l1_mshr_walk_take,
-    output wire                          l1_mshr_walk_res_valid,
-    output wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
-    output wire                          l1_mshr_walk_res_victim,
-    output wire [                  41:0] l1_mshr_walk_res_line,
+    output wire                           l1_mshr_walk_claim,
+    input  wire                           mshr_l1_walk_spare_valid,
+    input  wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_walk_spare_index,
+    output wire                           l1_mshr_walk_take,
+    output wire                           l1_mshr_walk_res_valid,
+    output wire [ $clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
+    output wire                           l1_mshr_walk_res_victim,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] l1_mshr_walk_res_line,
 
     // group sequencer requests
     input  wire                           grp_l1_valid,
     input  wire [                    1:0] grp_l1_op,
-    input  wire [                   41:0] grp_l1_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] grp_l1_line,
     input  wire [$clog2(GROUP_LINES)-1:0] grp_l1_slot,
     input  wire                           grp_l1_need_data,
     input  wire                           grp_l1_pass,
@@ -99,25 +99,25 @@ module hsb_l1 #(
     output wire                           l1_grp_res_pass,
 
     // bulk write and unlock
-    input  wire [                BULK_PORTS-1:0] grp_l1_bw_valid,
-    input  wire [BULK_PORTS*$clog2(L1_SETS)-1:0] grp_l1_bw_set,
-    input  wire [BULK_PORTS*$clog2(L1_WAYS)-1:0] grp_l1_bw_way,
-    input  wire [            BULK_PORTS*512-1:0] grp_l1_bw_data,
-    output wire [                BULK_PORTS-1:0] l1_grp_bw_grant,
-    input  wire                                  grp_l1_unlock,
+    input  wire [                    BULK_PORTS-1:0] grp_l1_bw_valid,
+    input  wire [    BULK_PORTS*$clog2(L1_SETS)-1:0] grp_l1_bw_set,
+    input  wire [    BULK_PORTS*$clog2(L1_WAYS)-1:0] grp_l1_bw_way,
+    input  wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] grp_l1_bw_data,
+    output wire [                    BULK_PORTS-1:0] l1_grp_bw_grant,
+    input  wire                                      grp_l1_unlock,
 
     // read data, notices, events
     output wire                            l1_rdata_valid,
     output wire [                     1:0] l1_rdata_dest,
     output wire [                     7:0] l1_rdata_tag,
-    output wire [                   511:0] l1_rdata,
+    output wire [ `HSB_LINE_DATA_BITS-1:0] l1_rdata,
     output wire                            l1_notice_valid,
-    output wire [                    41:0] l1_notice_line,
+    output wire [ `HSB_LINE_ADDR_BITS-1:0] l1_notice_line,
     output wire [$clog2(BULK_PORTS+1)-1:0] l1_ev_write,
     output wire                            l1_ev_lock
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam SET_BITS = $clog2(L1_SETS);
   localparam WAY_BITS = $clog2(L1_WAYS);
   localparam TAG_BITS = LINE_BITS - SET_BITS;
@@ -126,51 +126,51 @@ module hsb_l1 #(
   localparam WB_IDX_BITS = $clog2(WB_BUFFERS);
 
   // maintenance tag copy
-  wire                   tag_read_valid;
-  wire [   SET_BITS-1:0] tag_read_set;
-  wire [   ROW_BITS-1:0] tag_read_row;
-  wire                   tag_write_valid;
-  wire [   SET_BITS-1:0] tag_write_set;
-  wire [   ROW_BITS-1:0] tag_write_row;
+  wire                           tag_read_valid;
+  wire [           SET_BITS-1:0] tag_read_set;
+  wire [           ROW_BITS-1:0] tag_read_row;
+  wire                           tag_write_valid;
+  wire [           SET_BITS-1:0] tag_write_set;
+  wire [           ROW_BITS-1:0] tag_write_row;
 
   // state, lock and pin flops
-  wire [  2*ENTRIES-1:0] state_vec;
-  wire [    ENTRIES-1:0] lock_vec;
-  wire [    ENTRIES-1:0] pin_vec;
-  wire                   update_valid;
-  wire [   SET_BITS-1:0] update_set;
-  wire [   WAY_BITS-1:0] update_way;
-  wire                   update_state_write;
-  wire [            1:0] update_state;
-  wire                   update_lock;
-  wire                   update_pin_set;
-  wire                   update_pin_clear;
+  wire [          2*ENTRIES-1:0] state_vec;
+  wire [            ENTRIES-1:0] lock_vec;
+  wire [            ENTRIES-1:0] pin_vec;
+  wire                           update_valid;
+  wire [           SET_BITS-1:0] update_set;
+  wire [           WAY_BITS-1:0] update_way;
+  wire                           update_state_write;
+  wire [                    1:0] update_state;
+  wire                           update_lock;
+  wire                           update_pin_set;
+  wire                           update_pin_clear;
 
   // replacement
-  wire [    L1_WAYS-1:0] repl_candidate;
-  wire [    L1_WAYS-1:0] repl_invalid;
-  wire [   WAY_BITS-1:0] repl_way;
-  wire                   repl_found;
-  wire                   touch_valid;
-  wire [   WAY_BITS-1:0] touch_way;
+  wire [            L1_WAYS-1:0] repl_candidate;
+  wire [            L1_WAYS-1:0] repl_invalid;
+  wire [           WAY_BITS-1:0] repl_way;
+  wire                           repl_found;
+  wire                           touch_valid;
+  wire [           WAY_BITS-1:0] touch_way;
 
   // maintenance data access
-  wire                   maint_valid;
-  wire                   maint_write;
-  wire [   SET_BITS-1:0] maint_set;
-  wire [   WAY_BITS-1:0] maint_way;
-  wire [          511:0] maint_wdata;
-  wire [          511:0] maint_rdata;
+  wire                           maint_valid;
+  wire                           maint_write;
+  wire [           SET_BITS-1:0] maint_set;
+  wire [           WAY_BITS-1:0] maint_way;
+  wire [`HSB_LINE_DATA_BITS-1:0] maint_wdata;
+  wire [`HSB_LINE_DATA_BITS-1:0] maint_rdata;
 
   // way walk
-  wire                   walk_valid;
-  wire [   SET_BITS-1:0] walk_set;
-  wire                   walk_buffer;
-  wire [WB_IDX_BITS-1:0] walk_wb_index;
-  wire                   walk_take;
-  wire                   walk_in_flight;
-  wire                   walk_release_valid;
-  wire [WB_IDX_BITS-1:0] walk_release_index;
+  wire                           walk_valid;
+  wire [           SET_BITS-1:0] walk_set;
+  wire                           walk_buffer;
+  wire [        WB_IDX_BITS-1:0] walk_wb_index;
+  wire                           walk_take;
+  wire                           walk_in_flight;
+  wire                           walk_release_valid;
+  wire [        WB_IDX_BITS-1:0] walk_release_index;
 
   hsb_l1_walk #(
       .L1_SETS   (L1_SETS),

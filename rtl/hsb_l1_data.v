@@ -1,3 +1,5 @@
+`include "hsb_defs.vh"
+
 module hsb_l1_data #(
     parameter LOAD_PORTS = 2,
     parameter L1_SETS    = 128,
@@ -11,35 +13,35 @@ module hsb_l1_data #(
     input wire rst,
 
     // maintenance access, read in m2 or fill write in m3
-    input  wire                maint_valid,
-    input  wire                maint_write,
-    input  wire [SET_BITS-1:0] maint_set,
-    input  wire [WAY_BITS-1:0] maint_way,
-    input  wire [       511:0] maint_wdata,
-    output wire [       511:0] maint_rdata,
+    input  wire                           maint_valid,
+    input  wire                           maint_write,
+    input  wire [           SET_BITS-1:0] maint_set,
+    input  wire [           WAY_BITS-1:0] maint_way,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] maint_wdata,
+    output wire [`HSB_LINE_DATA_BITS-1:0] maint_rdata,
 
     // bulk writes
-    input  wire [         BULK_PORTS-1:0] grp_l1_bw_valid,
-    input  wire [BULK_PORTS*SET_BITS-1:0] grp_l1_bw_set,
-    input  wire [BULK_PORTS*WAY_BITS-1:0] grp_l1_bw_way,
-    input  wire [     BULK_PORTS*512-1:0] grp_l1_bw_data,
-    output reg  [         BULK_PORTS-1:0] l1_grp_bw_grant,
-    output reg  [         COUNT_BITS-1:0] l1_ev_write,
+    input  wire [                    BULK_PORTS-1:0] grp_l1_bw_valid,
+    input  wire [           BULK_PORTS*SET_BITS-1:0] grp_l1_bw_set,
+    input  wire [           BULK_PORTS*WAY_BITS-1:0] grp_l1_bw_way,
+    input  wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] grp_l1_bw_data,
+    output reg  [                    BULK_PORTS-1:0] l1_grp_bw_grant,
+    output reg  [                    COUNT_BITS-1:0] l1_ev_write,
 
     // load reads
-    input  wire [         LOAD_PORTS-1:0] fwd_l1_data_valid,
-    input  wire [LOAD_PORTS*SET_BITS-1:0] fwd_l1_data_set,
-    input  wire [LOAD_PORTS*WAY_BITS-1:0] fwd_l1_data_way,
-    input  wire [         LOAD_PORTS-1:0] fwd_l1_data_half,
-    output reg  [         LOAD_PORTS-1:0] l1_fwd_data_grant,
-    output wire [     LOAD_PORTS*256-1:0] l1_fwd_data
+    input  wire [               LOAD_PORTS-1:0] fwd_l1_data_valid,
+    input  wire [      LOAD_PORTS*SET_BITS-1:0] fwd_l1_data_set,
+    input  wire [      LOAD_PORTS*WAY_BITS-1:0] fwd_l1_data_way,
+    input  wire [               LOAD_PORTS-1:0] fwd_l1_data_half,
+    output reg  [               LOAD_PORTS-1:0] l1_fwd_data_grant,
+    output wire [LOAD_PORTS*`HSB_BEAT_BITS-1:0] l1_fwd_data
 );
 
   localparam BANKS = 8;
   localparam PAIRS = BANKS / 2;
   localparam BANK_BITS = 3;
   localparam PAIR_BITS = 2;
-  localparam HALF_BITS = 256;
+  localparam HALF_BITS = `HSB_BEAT_BITS;
   localparam ROWS = L1_SETS / PAIRS * L1_WAYS;
   localparam ROW_BITS = SET_BITS - PAIR_BITS + WAY_BITS;
 
@@ -124,7 +126,7 @@ module hsb_l1_data #(
             grp_l1_bw_set[source*SET_BITS+PAIR_BITS+:SET_BITS-PAIR_BITS],
             grp_l1_bw_way[source*WAY_BITS+:WAY_BITS]
           };
-          bank_wdata[target*HALF_BITS+:HALF_BITS] = grp_l1_bw_data[source*512+target[0]*HALF_BITS+:HALF_BITS];
+          bank_wdata[target*HALF_BITS+:HALF_BITS] = grp_l1_bw_data[source*`HSB_LINE_DATA_BITS+target[0]*HALF_BITS+:HALF_BITS];
         end
       end
       if (maint_valid && maint_pair == target[BANK_BITS-1:1]) begin

@@ -7,7 +7,7 @@ module hsb_l1_pipe #(
     parameter GROUP_LINES   = 16,
     parameter WB_BUFFERS    = 8,
     parameter SNOOP_ID_BITS = 8,
-    parameter LINE_BITS     = 42,
+    parameter LINE_BITS     = `HSB_LINE_ADDR_BITS,
     parameter SET_BITS      = $clog2(L1_SETS),
     parameter WAY_BITS      = $clog2(L1_WAYS),
     parameter MSHR_ID_BITS  = $clog2(MSHRS),
@@ -37,24 +37,24 @@ module hsb_l1_pipe #(
     output reg  [    SLOT_BITS-1:0] l1_snp_res_slot,
 
     // fills
-    input  wire                    mshr_l1_fill_valid,
-    input  wire [MSHR_ID_BITS-1:0] mshr_l1_fill_id,
-    input  wire [   LINE_BITS-1:0] mshr_l1_fill_line,
-    input  wire                    mshr_l1_fill_state,
-    input  wire                    mshr_l1_fill_lock,
-    input  wire                    mshr_l1_fill_dataless,
-    input  wire                    mshr_l1_fill_pinned,
-    input  wire [    WAY_BITS-1:0] mshr_l1_fill_way,
-    input  wire [   SLOT_BITS-1:0] mshr_l1_fill_slot,
-    input  wire                    mshr_l1_fill_wb_valid,
-    input  wire [ WB_IDX_BITS-1:0] mshr_l1_fill_wb_index,
-    input  wire [           511:0] mshr_l1_fill_data,
-    output wire                    l1_mshr_fill_ready,
-    output wire                    l1_mshr_fill_done_valid,
-    output reg  [MSHR_ID_BITS-1:0] l1_mshr_fill_done_id,
-    output reg                     l1_mshr_fill_done_alloc,
-    output reg                     l1_mshr_fill_done_victim,
-    output reg  [   LINE_BITS-1:0] l1_mshr_fill_done_victim_line,
+    input  wire                           mshr_l1_fill_valid,
+    input  wire [       MSHR_ID_BITS-1:0] mshr_l1_fill_id,
+    input  wire [          LINE_BITS-1:0] mshr_l1_fill_line,
+    input  wire                           mshr_l1_fill_state,
+    input  wire                           mshr_l1_fill_lock,
+    input  wire                           mshr_l1_fill_dataless,
+    input  wire                           mshr_l1_fill_pinned,
+    input  wire [           WAY_BITS-1:0] mshr_l1_fill_way,
+    input  wire [          SLOT_BITS-1:0] mshr_l1_fill_slot,
+    input  wire                           mshr_l1_fill_wb_valid,
+    input  wire [        WB_IDX_BITS-1:0] mshr_l1_fill_wb_index,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] mshr_l1_fill_data,
+    output wire                           l1_mshr_fill_ready,
+    output wire                           l1_mshr_fill_done_valid,
+    output reg  [       MSHR_ID_BITS-1:0] l1_mshr_fill_done_id,
+    output reg                            l1_mshr_fill_done_alloc,
+    output reg                            l1_mshr_fill_done_victim,
+    output reg  [          LINE_BITS-1:0] l1_mshr_fill_done_victim_line,
 
     // write-back buffers
     input  wire [          WB_BUFFERS-1:0] mshr_wb_valid,
@@ -93,13 +93,13 @@ module hsb_l1_pipe #(
     output reg                  l1_grp_res_pass,
 
     // read data, notices, events
-    output wire                 l1_rdata_valid,
-    output wire [          1:0] l1_rdata_dest,
-    output wire [          7:0] l1_rdata_tag,
-    output wire [        511:0] l1_rdata,
-    output wire                 l1_notice_valid,
-    output wire [LINE_BITS-1:0] l1_notice_line,
-    output reg                  l1_ev_lock,
+    output wire                           l1_rdata_valid,
+    output wire [                    1:0] l1_rdata_dest,
+    output wire [                    7:0] l1_rdata_tag,
+    output wire [`HSB_LINE_DATA_BITS-1:0] l1_rdata,
+    output wire                           l1_notice_valid,
+    output wire [          LINE_BITS-1:0] l1_notice_line,
+    output reg                            l1_ev_lock,
 
     // maintenance tag copy
     output wire                tag_read_valid,
@@ -131,12 +131,12 @@ module hsb_l1_pipe #(
     output wire [WAY_BITS-1:0] touch_way,
 
     // data banks
-    output wire                maint_valid,
-    output wire                maint_write,
-    output wire [SET_BITS-1:0] maint_set,
-    output wire [WAY_BITS-1:0] maint_way,
-    output wire [       511:0] maint_wdata,
-    input  wire [       511:0] maint_rdata
+    output wire                           maint_valid,
+    output wire                           maint_write,
+    output wire [           SET_BITS-1:0] maint_set,
+    output wire [           WAY_BITS-1:0] maint_way,
+    output wire [`HSB_LINE_DATA_BITS-1:0] maint_wdata,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] maint_rdata
 );
 
   localparam TAG_BITS = LINE_BITS - SET_BITS;
@@ -147,82 +147,82 @@ module hsb_l1_pipe #(
   localparam OP_WALK = 2'd3;
 
   // m0 issue: snoop, then fill or walk step in turn, then group request
-  wire                      issue_hold;
-  wire                      walk_ahead;
-  wire                      snoop_take;
-  wire                      fill_take;
-  wire                      group_take;
-  wire                      m0_valid;
-  wire [               1:0] m0_op;
-  wire [     LINE_BITS-1:0] m0_line;
-  wire [     SLOT_BITS-1:0] m0_slot;
+  wire                           issue_hold;
+  wire                           walk_ahead;
+  wire                           snoop_take;
+  wire                           fill_take;
+  wire                           group_take;
+  wire                           m0_valid;
+  wire [                    1:0] m0_op;
+  wire [          LINE_BITS-1:0] m0_line;
+  wire [          SLOT_BITS-1:0] m0_slot;
 
   // m1 stage
-  reg                       m1_valid_reg;
-  reg  [               1:0] m1_op_reg;
-  reg  [     LINE_BITS-1:0] m1_line_reg;
-  reg  [     SLOT_BITS-1:0] m1_slot_reg;
-  reg                       m1_replay_reg;
-  reg  [               1:0] m1_snoop_op_reg;
-  reg  [ SNOOP_ID_BITS-1:0] m1_snoop_id_reg;
-  reg  [  MSHR_ID_BITS-1:0] m1_fill_id_reg;
-  reg                       m1_fill_state_reg;
-  reg                       m1_fill_lock_reg;
-  reg                       m1_fill_dataless_reg;
-  reg                       m1_fill_pinned_reg;
-  reg  [      WAY_BITS-1:0] m1_fill_way_reg;
-  reg  [   WB_IDX_BITS-1:0] m1_wb_index_reg;
-  reg                       m1_fill_buffer_reg;
-  reg  [      WAY_BITS-1:0] m1_walk_way_reg;
-  reg                       m1_walk_buffer_reg;
-  reg  [               1:0] m1_group_op_reg;
-  reg                       m1_need_data_reg;
-  reg                       m1_pass_reg;
-  reg  [             511:0] fill_data_reg;
+  reg                            m1_valid_reg;
+  reg  [                    1:0] m1_op_reg;
+  reg  [          LINE_BITS-1:0] m1_line_reg;
+  reg  [          SLOT_BITS-1:0] m1_slot_reg;
+  reg                            m1_replay_reg;
+  reg  [                    1:0] m1_snoop_op_reg;
+  reg  [      SNOOP_ID_BITS-1:0] m1_snoop_id_reg;
+  reg  [       MSHR_ID_BITS-1:0] m1_fill_id_reg;
+  reg                            m1_fill_state_reg;
+  reg                            m1_fill_lock_reg;
+  reg                            m1_fill_dataless_reg;
+  reg                            m1_fill_pinned_reg;
+  reg  [           WAY_BITS-1:0] m1_fill_way_reg;
+  reg  [        WB_IDX_BITS-1:0] m1_wb_index_reg;
+  reg                            m1_fill_buffer_reg;
+  reg  [           WAY_BITS-1:0] m1_walk_way_reg;
+  reg                            m1_walk_buffer_reg;
+  reg  [                    1:0] m1_group_op_reg;
+  reg                            m1_need_data_reg;
+  reg                            m1_pass_reg;
+  reg  [`HSB_LINE_DATA_BITS-1:0] fill_data_reg;
 
   // lock squash
-  reg                       squash_valid_reg;
-  reg                       squash_pass_reg;
-  reg                       walk_first_reg;
+  reg                            squash_valid_reg;
+  reg                            squash_pass_reg;
+  reg                            walk_first_reg;
 
   // m2 stage
-  reg                       m2_snoop_reg;
-  reg                       m2_fill_reg;
-  reg                       m2_group_reg;
-  reg                       m2_read_reg;
-  reg                       m2_write_reg;
-  reg  [      SET_BITS-1:0] m2_set_reg;
-  reg  [      WAY_BITS-1:0] m2_way_reg;
-  reg                       m2_out_reg;
-  reg  [               1:0] m2_out_dest_reg;
-  reg  [RDATA_TAG_BITS-1:0] m2_out_tag_reg;
-  reg                       m2_out_ram_reg;
-  reg                       m2_late_merge_reg;
-  reg  [RDATA_TAG_BITS-1:0] m2_merge_tag_reg;
-  reg                       m2_victim_reg;
-  reg  [     LINE_BITS-1:0] m2_victim_line_reg;
-  reg  [   WB_IDX_BITS-1:0] m2_wb_index_reg;
-  reg                       m2_walk_reg;
-  reg                       m2_walk_buffer_reg;
-  reg                       m2_walk_victim_reg;
+  reg                            m2_snoop_reg;
+  reg                            m2_fill_reg;
+  reg                            m2_group_reg;
+  reg                            m2_read_reg;
+  reg                            m2_write_reg;
+  reg  [           SET_BITS-1:0] m2_set_reg;
+  reg  [           WAY_BITS-1:0] m2_way_reg;
+  reg                            m2_out_reg;
+  reg  [                    1:0] m2_out_dest_reg;
+  reg  [     RDATA_TAG_BITS-1:0] m2_out_tag_reg;
+  reg                            m2_out_ram_reg;
+  reg                            m2_late_merge_reg;
+  reg  [     RDATA_TAG_BITS-1:0] m2_merge_tag_reg;
+  reg                            m2_victim_reg;
+  reg  [          LINE_BITS-1:0] m2_victim_line_reg;
+  reg  [        WB_IDX_BITS-1:0] m2_wb_index_reg;
+  reg                            m2_walk_reg;
+  reg                            m2_walk_buffer_reg;
+  reg                            m2_walk_victim_reg;
 
   // m3 stage and the spare output slot behind a fill
-  reg                       m3_write_reg;
-  reg  [      SET_BITS-1:0] m3_set_reg;
-  reg  [      WAY_BITS-1:0] m3_way_reg;
-  reg                       m3_out_reg;
-  reg  [               1:0] m3_out_dest_reg;
-  reg  [RDATA_TAG_BITS-1:0] m3_out_tag_reg;
-  reg                       m3_out_ram_reg;
-  reg                       m3_late_merge_reg;
-  reg  [RDATA_TAG_BITS-1:0] m3_merge_tag_reg;
-  reg                       m3_victim_reg;
-  reg  [     LINE_BITS-1:0] m3_victim_line_reg;
-  reg  [   WB_IDX_BITS-1:0] m3_wb_index_reg;
-  reg                       m3_walk_reg;
-  reg                       m4_merge_reg;
-  reg  [RDATA_TAG_BITS-1:0] m4_merge_tag_reg;
-  reg  [             511:0] fill_data_m3_reg;
+  reg                            m3_write_reg;
+  reg  [           SET_BITS-1:0] m3_set_reg;
+  reg  [           WAY_BITS-1:0] m3_way_reg;
+  reg                            m3_out_reg;
+  reg  [                    1:0] m3_out_dest_reg;
+  reg  [     RDATA_TAG_BITS-1:0] m3_out_tag_reg;
+  reg                            m3_out_ram_reg;
+  reg                            m3_late_merge_reg;
+  reg  [     RDATA_TAG_BITS-1:0] m3_merge_tag_reg;
+  reg                            m3_victim_reg;
+  reg  [          LINE_BITS-1:0] m3_victim_line_reg;
+  reg  [        WB_IDX_BITS-1:0] m3_wb_index_reg;
+  reg                            m3_walk_reg;
+  reg                            m4_merge_reg;
+  reg  [     RDATA_TAG_BITS-1:0] m4_merge_tag_reg;
+  reg  [`HSB_LINE_DATA_BITS-1:0] fill_data_m3_reg;
 
   // A walk step that lost a slot to a fill goes ahead of the next fill, so fills and the
   // walk share what snoops leave.

@@ -4,7 +4,7 @@ module hsb_l1_tags #(
     parameter LOAD_PORTS = 2,
     parameter L1_SETS    = 128,
     parameter L1_WAYS    = 8,
-    parameter LINE_BITS  = 42,
+    parameter LINE_BITS  = `HSB_LINE_ADDR_BITS,
     parameter SET_BITS   = $clog2(L1_SETS),
     parameter WAY_BITS   = $clog2(L1_WAYS),
     parameter ROW_BITS   = L1_WAYS * (LINE_BITS - SET_BITS)

@@ -14,12 +14,12 @@ module hsb_mshr #(
     input wire rst,
 
     // load misses
-    input  wire [             LOAD_PORTS-1:0] fwd_mshr_valid,
-    input  wire [          42*LOAD_PORTS-1:0] fwd_mshr_line,
-    input  wire [LOAD_ID_BITS*LOAD_PORTS-1:0] fwd_mshr_id,
-    input  wire [           6*LOAD_PORTS-1:0] fwd_mshr_offset,
-    input  wire [           2*LOAD_PORTS-1:0] fwd_mshr_size,
-    output wire [             LOAD_PORTS-1:0] mshr_fwd_accept,
+    input  wire [                    LOAD_PORTS-1:0] fwd_mshr_valid,
+    input  wire [`HSB_LINE_ADDR_BITS*LOAD_PORTS-1:0] fwd_mshr_line,
+    input  wire [       LOAD_ID_BITS*LOAD_PORTS-1:0] fwd_mshr_id,
+    input  wire [                  6*LOAD_PORTS-1:0] fwd_mshr_offset,
+    input  wire [                  2*LOAD_PORTS-1:0] fwd_mshr_size,
+    output wire [                    LOAD_PORTS-1:0] mshr_fwd_accept,
 
     // miss returns
     output wire                    s_mret_valid,
@@ -29,14 +29,14 @@ module hsb_mshr #(
 
     // ownership requests
     input  wire                           grp_mshr_pf_valid,
-    input  wire [                   41:0] grp_mshr_pf_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] grp_mshr_pf_line,
     output wire                           mshr_grp_pf_ready,
     output wire                           mshr_grp_pf_fill_valid,
-    output wire [                   41:0] mshr_grp_pf_fill_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] mshr_grp_pf_fill_line,
     output wire                           mshr_grp_pf_nack_valid,
-    output wire [                   41:0] mshr_grp_pf_nack_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] mshr_grp_pf_nack_line,
     input  wire                           grp_mshr_ord_valid,
-    input  wire [                   41:0] grp_mshr_ord_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] grp_mshr_ord_line,
     input  wire                           grp_mshr_ord_upgrade,
     input  wire [    $clog2(L1_WAYS)-1:0] grp_mshr_ord_way,
     input  wire [$clog2(GROUP_LINES)-1:0] grp_mshr_ord_slot,
@@ -45,7 +45,7 @@ module hsb_mshr #(
     // fills
     output wire                           mshr_l1_fill_valid,
     output wire [      $clog2(MSHRS)-1:0] mshr_l1_fill_id,
-    output wire [                   41:0] mshr_l1_fill_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] mshr_l1_fill_line,
     output wire                           mshr_l1_fill_state,
     output wire                           mshr_l1_fill_lock,
     output wire                           mshr_l1_fill_dataless,
@@ -54,36 +54,36 @@ module hsb_mshr #(
     output wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
     output wire                           mshr_l1_fill_wb_valid,
     output wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_fill_wb_index,
-    output wire [                  511:0] mshr_l1_fill_data,
+    output wire [`HSB_LINE_DATA_BITS-1:0] mshr_l1_fill_data,
     input  wire                           l1_mshr_fill_ready,
     input  wire                           l1_mshr_fill_done_valid,
     input  wire [      $clog2(MSHRS)-1:0] l1_mshr_fill_done_id,
     input  wire                           l1_mshr_fill_done_alloc,
     input  wire                           l1_mshr_fill_done_victim,
-    input  wire [                   41:0] l1_mshr_fill_done_victim_line,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] l1_mshr_fill_done_victim_line,
 
     // write-back buffers seen by the pipeline
-    output wire [        WB_BUFFERS-1:0] mshr_wb_valid,
-    output wire [     WB_BUFFERS*42-1:0] mshr_wb_line,
-    input  wire                          l1_mshr_wb_take_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
-    input  wire [     SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
+    output wire [                    WB_BUFFERS-1:0] mshr_wb_valid,
+    output wire [WB_BUFFERS*`HSB_LINE_ADDR_BITS-1:0] mshr_wb_line,
+    input  wire                                      l1_mshr_wb_take_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
+    input  wire [                 SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id,
 
     // walk write-back buffers
-    input  wire                          l1_mshr_walk_claim,
-    output wire                          mshr_l1_walk_spare_valid,
-    output wire [$clog2(WB_BUFFERS)-1:0] mshr_l1_walk_spare_index,
-    input  wire                          l1_mshr_walk_take,
-    input  wire                          l1_mshr_walk_res_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
-    input  wire                          l1_mshr_walk_res_victim,
-    input  wire [                  41:0] l1_mshr_walk_res_line,
+    input  wire                           l1_mshr_walk_claim,
+    output wire                           mshr_l1_walk_spare_valid,
+    output wire [ $clog2(WB_BUFFERS)-1:0] mshr_l1_walk_spare_index,
+    input  wire                           l1_mshr_walk_take,
+    input  wire                           l1_mshr_walk_res_valid,
+    input  wire [ $clog2(WB_BUFFERS)-1:0] l1_mshr_walk_res_index,
+    input  wire                           l1_mshr_walk_res_victim,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] l1_mshr_walk_res_line,
 
     // read data from the pipeline
-    input wire         l1_rdata_valid,
-    input wire [  1:0] l1_rdata_dest,
-    input wire [  7:0] l1_rdata_tag,
-    input wire [511:0] l1_rdata,
+    input wire                           l1_rdata_valid,
+    input wire [                    1:0] l1_rdata_dest,
+    input wire [                    7:0] l1_rdata_tag,
+    input wire [`HSB_LINE_DATA_BITS-1:0] l1_rdata,
 
     // completion acknowledgements, outbound queue level
     output wire                   mshr_snp_ack_valid,
@@ -92,11 +92,11 @@ module hsb_mshr #(
     output wire                   mshr_snp_obq_high,
 
     // l2 requests
-    output wire                   m_req_valid,
-    input  wire                   m_req_ready,
-    output wire [            2:0] m_req_opcode,
-    output wire [TXN_ID_BITS-1:0] m_req_id,
-    output wire [           41:0] m_req_line,
+    output wire                           m_req_valid,
+    input  wire                           m_req_ready,
+    output wire [                    2:0] m_req_opcode,
+    output wire [        TXN_ID_BITS-1:0] m_req_id,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] m_req_line,
 
     // l2 dataless responses
     input  wire                   m_rsp_valid,
@@ -105,26 +105,26 @@ module hsb_mshr #(
     input  wire [TXN_ID_BITS-1:0] m_rsp_id,
 
     // l2 inbound data
-    input  wire                   m_rdat_valid,
-    output wire                   m_rdat_ready,
-    input  wire [TXN_ID_BITS-1:0] m_rdat_id,
-    input  wire                   m_rdat_state,
-    input  wire                   m_rdat_last,
-    input  wire [          255:0] m_rdat_data,
+    input  wire                      m_rdat_valid,
+    output wire                      m_rdat_ready,
+    input  wire [   TXN_ID_BITS-1:0] m_rdat_id,
+    input  wire                      m_rdat_state,
+    input  wire                      m_rdat_last,
+    input  wire [`HSB_BEAT_BITS-1:0] m_rdat_data,
 
     // l2 outbound data
-    output wire                     m_wdat_valid,
-    input  wire                     m_wdat_ready,
-    output wire                     m_wdat_kind,
-    output wire [SNOOP_ID_BITS-1:0] m_wdat_id,
-    output wire                     m_wdat_cancel,
-    output wire                     m_wdat_last,
-    output wire [            255:0] m_wdat_data,
+    output wire                      m_wdat_valid,
+    input  wire                      m_wdat_ready,
+    output wire                      m_wdat_kind,
+    output wire [ SNOOP_ID_BITS-1:0] m_wdat_id,
+    output wire                      m_wdat_cancel,
+    output wire                      m_wdat_last,
+    output wire [`HSB_BEAT_BITS-1:0] m_wdat_data,
 
     output wire mshr_err
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam WAY_BITS = $clog2(L1_WAYS);
   localparam SLOT_BITS = $clog2(GROUP_LINES);
   localparam MSHR_ID_BITS = $clog2(MSHRS);
@@ -154,7 +154,7 @@ module hsb_mshr #(
   wire [MSHRS*WAITERS*LOAD_ID_BITS-1:0] entry_waiter_id;
   wire [           MSHRS*WAITERS*6-1:0] entry_waiter_offset;
   wire [           MSHRS*WAITERS*2-1:0] entry_waiter_size;
-  wire [                 MSHRS*512-1:0] entry_data;
+  wire [ MSHRS*`HSB_LINE_DATA_BITS-1:0] entry_data;
   reg  [                  WAY_BITS-1:0] ord_way_reg;
   reg  [                 SLOT_BITS-1:0] ord_slot_reg;
 
@@ -473,7 +473,7 @@ module hsb_mshr #(
   assign mshr_l1_fill_slot = fill_ordered ? ord_slot_reg : {SLOT_BITS{1'b0}};
   assign mshr_l1_fill_wb_valid = entry_wb_held[fill_id_reg];
   assign mshr_l1_fill_wb_index = entry_wb_index[fill_id_reg*WB_IDX_BITS+:WB_IDX_BITS];
-  assign mshr_l1_fill_data = entry_data[fill_id_reg*512+:512];
+  assign mshr_l1_fill_data = entry_data[fill_id_reg*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS];
 
   // end of each prefetch, with data at the fill handshake or without it at the nack
   assign mshr_grp_pf_fill_valid = fill_valid_reg && l1_mshr_fill_ready
@@ -601,18 +601,18 @@ module hsb_mshr #(
   );
 
   // write-back buffers
-  wire                     take_late_valid;
-  wire [SNOOP_ID_BITS-1:0] take_late_id;
-  wire                     take_push_valid;
-  wire [SNOOP_ID_BITS-1:0] take_push_id;
-  wire [            511:0] take_push_data;
-  wire                     send_valid;
-  wire [SNOOP_ID_BITS-1:0] send_id;
-  wire                     send_cancel;
-  wire [            511:0] send_data;
-  wire                     send_done;
-  wire                     wb_end;
-  wire [SNOOP_ID_BITS-1:0] wb_end_id;
+  wire                           take_late_valid;
+  wire [      SNOOP_ID_BITS-1:0] take_late_id;
+  wire                           take_push_valid;
+  wire [      SNOOP_ID_BITS-1:0] take_push_id;
+  wire [`HSB_LINE_DATA_BITS-1:0] take_push_data;
+  wire                           send_valid;
+  wire [      SNOOP_ID_BITS-1:0] send_id;
+  wire                           send_cancel;
+  wire [`HSB_LINE_DATA_BITS-1:0] send_data;
+  wire                           send_done;
+  wire                           wb_end;
+  wire [      SNOOP_ID_BITS-1:0] wb_end_id;
 
   hsb_mshr_wb #(
       .MSHRS        (MSHRS),

@@ -9,30 +9,30 @@ module hsb_mshr_entries #(
     input wire rst,
 
     // allocation and joins
-    input wire [2*LOAD_ID_BITS-1:0] port_id,
-    input wire [              11:0] port_offset,
-    input wire [               3:0] port_size,
-    input wire [              41:0] line0,
-    input wire [              41:0] line1,
-    input wire [              41:0] grp_mshr_pf_line,
-    input wire [              41:0] grp_mshr_ord_line,
-    input wire                      grp_mshr_ord_upgrade,
-    input wire                      new0,
-    input wire [ $clog2(MSHRS)-1:0] new0_index,
-    input wire                      new1,
-    input wire [ $clog2(MSHRS)-1:0] new1_index,
-    input wire                      share,
-    input wire                      join0,
-    input wire [ $clog2(MSHRS)-1:0] join0_index,
-    input wire [               1:0] join0_slot,
-    input wire                      join1,
-    input wire [ $clog2(MSHRS)-1:0] join1_index,
-    input wire [               1:0] join1_slot,
-    input wire                      pf_alloc,
-    input wire [ $clog2(MSHRS)-1:0] pf_index,
-    input wire                      ord_alloc,
-    input wire [    WB_BUFFERS-1:0] port0_wb_dep,
-    input wire [    WB_BUFFERS-1:0] port1_wb_dep,
+    input wire [     2*LOAD_ID_BITS-1:0] port_id,
+    input wire [                   11:0] port_offset,
+    input wire [                    3:0] port_size,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] line0,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] line1,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] grp_mshr_pf_line,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] grp_mshr_ord_line,
+    input wire                           grp_mshr_ord_upgrade,
+    input wire                           new0,
+    input wire [      $clog2(MSHRS)-1:0] new0_index,
+    input wire                           new1,
+    input wire [      $clog2(MSHRS)-1:0] new1_index,
+    input wire                           share,
+    input wire                           join0,
+    input wire [      $clog2(MSHRS)-1:0] join0_index,
+    input wire [                    1:0] join0_slot,
+    input wire                           join1,
+    input wire [      $clog2(MSHRS)-1:0] join1_index,
+    input wire [                    1:0] join1_slot,
+    input wire                           pf_alloc,
+    input wire [      $clog2(MSHRS)-1:0] pf_index,
+    input wire                           ord_alloc,
+    input wire [         WB_BUFFERS-1:0] port0_wb_dep,
+    input wire [         WB_BUFFERS-1:0] port1_wb_dep,
 
     // request, grant and fill progress
     input wire                          req_load,
@@ -43,7 +43,7 @@ module hsb_mshr_entries #(
     input wire [     $clog2(MSHRS)-1:0] rdat_mshr,
     input wire                          m_rdat_last,
     input wire                          m_rdat_state,
-    input wire [                 255:0] m_rdat_data,
+    input wire [    `HSB_BEAT_BITS-1:0] m_rdat_data,
     input wire                          rsp_grant,
     input wire                          rsp_nack,
     input wire [     $clog2(MSHRS)-1:0] rsp_mshr,
@@ -62,25 +62,25 @@ module hsb_mshr_entries #(
     input wire [     $clog2(MSHRS)-1:0] ack_done_id,
 
     // write-back buffers and miss returns
-    input wire                  victim_now,
-    input wire [          41:0] victim_line,
-    input wire [WB_BUFFERS-1:0] victim_onehot,
-    input wire [WB_BUFFERS-1:0] wb_active,
-    input wire [   MSHRS*4-1:0] ret_pick_mask,
+    input wire                           victim_now,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] victim_line,
+    input wire [         WB_BUFFERS-1:0] victim_onehot,
+    input wire [         WB_BUFFERS-1:0] wb_active,
+    input wire [            MSHRS*4-1:0] ret_pick_mask,
 
     // entry contents
-    output wire [                 MSHRS*3-1:0] entry_kind,
-    output wire [                MSHRS*42-1:0] entry_line,
-    output wire [                   MSHRS-1:0] entry_beat,
-    output wire [                   MSHRS-1:0] entry_grant_e,
-    output wire [                   MSHRS-1:0] entry_dataless,
-    output wire [MSHRS*$clog2(WB_BUFFERS)-1:0] entry_wb_index,
-    output wire [                   MSHRS-1:0] entry_wb_held,
-    output wire [                 MSHRS*4-1:0] entry_waiters,
-    output wire [    MSHRS*4*LOAD_ID_BITS-1:0] entry_waiter_id,
-    output wire [               MSHRS*4*6-1:0] entry_waiter_offset,
-    output wire [               MSHRS*4*2-1:0] entry_waiter_size,
-    output wire [               MSHRS*512-1:0] entry_data,
+    output wire [                  MSHRS*3-1:0] entry_kind,
+    output wire [MSHRS*`HSB_LINE_ADDR_BITS-1:0] entry_line,
+    output wire [                    MSHRS-1:0] entry_beat,
+    output wire [                    MSHRS-1:0] entry_grant_e,
+    output wire [                    MSHRS-1:0] entry_dataless,
+    output wire [ MSHRS*$clog2(WB_BUFFERS)-1:0] entry_wb_index,
+    output wire [                    MSHRS-1:0] entry_wb_held,
+    output wire [                  MSHRS*4-1:0] entry_waiters,
+    output wire [     MSHRS*4*LOAD_ID_BITS-1:0] entry_waiter_id,
+    output wire [                MSHRS*4*6-1:0] entry_waiter_offset,
+    output wire [                MSHRS*4*2-1:0] entry_waiter_size,
+    output wire [MSHRS*`HSB_LINE_DATA_BITS-1:0] entry_data,
 
     // decoded entry state
     output wire [MSHRS-1:0] entry_free,
@@ -95,7 +95,7 @@ module hsb_mshr_entries #(
     output wire [MSHRS-1:0] entry_send
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam MSHR_ID_BITS = $clog2(MSHRS);
   localparam WB_IDX_BITS = $clog2(WB_BUFFERS);
   localparam WAITERS = 4;
@@ -130,7 +130,7 @@ module hsb_mshr_entries #(
   reg [MSHRS*WAITERS*LOAD_ID_BITS-1:0] waiter_id_reg;
   reg [           MSHRS*WAITERS*6-1:0] waiter_offset_reg;
   reg [           MSHRS*WAITERS*2-1:0] waiter_size_reg;
-  reg [                 MSHRS*512-1:0] data_reg;
+  reg [ MSHRS*`HSB_LINE_DATA_BITS-1:0] data_reg;
 
   assign entry_kind = kind_reg;
   assign entry_line = line_reg;
@@ -323,10 +323,10 @@ module hsb_mshr_entries #(
               `HSB_REQ_UPGRADE : `HSB_REQ_READ_UNIQUE;
         end
         if (data_in && !beat_reg[i]) begin
-          data_reg[i*512+:256] <= m_rdat_data;
+          data_reg[i*`HSB_LINE_DATA_BITS+:`HSB_BEAT_BITS] <= m_rdat_data;
         end
         if (data_in && beat_reg[i]) begin
-          data_reg[i*512+256+:256] <= m_rdat_data;
+          data_reg[i*`HSB_LINE_DATA_BITS+`HSB_BEAT_BITS+:`HSB_BEAT_BITS] <= m_rdat_data;
         end
         if (fill_take) begin
           wb_index_reg[i*WB_IDX_BITS+:WB_IDX_BITS] <= fill_pick_ordered ? WB_RESERVED : wb_pick;

@@ -5,29 +5,29 @@ module hsb_mshr_obq #(
     parameter LINES         = 12,
     parameter THRESHOLD     = 8
 ) (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire                     push_a_valid,
-    input  wire [SNOOP_ID_BITS-1:0] push_a_id,
-    input  wire [            511:0] push_a_data,
-    input  wire                     push_b_valid,
-    input  wire [SNOOP_ID_BITS-1:0] push_b_id,
-    input  wire [            511:0] push_b_data,
-    input  wire                     wb_valid,
-    input  wire [SNOOP_ID_BITS-1:0] wb_id,
-    input  wire                     wb_cancel,
-    input  wire [            511:0] wb_data,
-    output reg                      wb_done,
-    output wire                     wb_end,
-    output wire [SNOOP_ID_BITS-1:0] wb_end_id,
-    output wire                     high,
-    output wire                     m_wdat_valid,
-    input  wire                     m_wdat_ready,
-    output wire                     m_wdat_kind,
-    output wire [SNOOP_ID_BITS-1:0] m_wdat_id,
-    output wire                     m_wdat_cancel,
-    output wire                     m_wdat_last,
-    output wire [            255:0] m_wdat_data
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire                           push_a_valid,
+    input  wire [      SNOOP_ID_BITS-1:0] push_a_id,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] push_a_data,
+    input  wire                           push_b_valid,
+    input  wire [      SNOOP_ID_BITS-1:0] push_b_id,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] push_b_data,
+    input  wire                           wb_valid,
+    input  wire [      SNOOP_ID_BITS-1:0] wb_id,
+    input  wire                           wb_cancel,
+    input  wire [`HSB_LINE_DATA_BITS-1:0] wb_data,
+    output reg                            wb_done,
+    output wire                           wb_end,
+    output wire [      SNOOP_ID_BITS-1:0] wb_end_id,
+    output wire                           high,
+    output wire                           m_wdat_valid,
+    input  wire                           m_wdat_ready,
+    output wire                           m_wdat_kind,
+    output wire [      SNOOP_ID_BITS-1:0] m_wdat_id,
+    output wire                           m_wdat_cancel,
+    output wire                           m_wdat_last,
+    output wire [     `HSB_BEAT_BITS-1:0] m_wdat_data
 );
 
   localparam INDEX_BITS = $clog2(LINES);
@@ -37,43 +37,43 @@ module hsb_mshr_obq #(
   localparam [LEVEL_BITS-1:0] THRESHOLD_BEATS = THRESHOLD;
 
   // snoop line queue
-  reg  [         INDEX_BITS-1:0] head_reg;
-  reg  [         INDEX_BITS-1:0] tail_reg;
-  reg  [         COUNT_BITS-1:0] count_reg;
-  reg                            half_reg;
-  reg  [LINES*SNOOP_ID_BITS-1:0] id_reg;
-  reg  [          LINES*512-1:0] data_reg;
-  wire [         INDEX_BITS-1:0] tail_plus_one;
-  wire [         INDEX_BITS-1:0] tail_plus_two;
-  wire [         INDEX_BITS-1:0] head_plus_one;
-  wire [         INDEX_BITS-1:0] slot_b;
-  wire [         LEVEL_BITS-1:0] level;
+  reg  [               INDEX_BITS-1:0] head_reg;
+  reg  [               INDEX_BITS-1:0] tail_reg;
+  reg  [               COUNT_BITS-1:0] count_reg;
+  reg                                  half_reg;
+  reg  [      LINES*SNOOP_ID_BITS-1:0] id_reg;
+  reg  [LINES*`HSB_LINE_DATA_BITS-1:0] data_reg;
+  wire [               INDEX_BITS-1:0] tail_plus_one;
+  wire [               INDEX_BITS-1:0] tail_plus_two;
+  wire [               INDEX_BITS-1:0] head_plus_one;
+  wire [               INDEX_BITS-1:0] slot_b;
+  wire [               LEVEL_BITS-1:0] level;
 
   // write-back transfer in progress
-  reg                            wb_half_reg;
-  reg                            wb_cancel_reg;
-  reg                            wb_turn_reg;
-  wire                           wb_first;
+  reg                                  wb_half_reg;
+  reg                                  wb_cancel_reg;
+  reg                                  wb_turn_reg;
+  wire                                 wb_first;
 
   // output stage
-  reg                            out_valid_reg;
-  reg                            out_kind_reg;
-  reg  [      SNOOP_ID_BITS-1:0] out_id_reg;
-  reg                            out_cancel_reg;
-  reg                            out_last_reg;
-  reg  [                  255:0] out_data_reg;
+  reg                                  out_valid_reg;
+  reg                                  out_kind_reg;
+  reg  [            SNOOP_ID_BITS-1:0] out_id_reg;
+  reg                                  out_cancel_reg;
+  reg                                  out_last_reg;
+  reg  [           `HSB_BEAT_BITS-1:0] out_data_reg;
 
-  wire                           load;
-  reg                            pop;
-  wire [                  511:0] head_data;
-  wire [      SNOOP_ID_BITS-1:0] head_id;
+  wire                                 load;
+  reg                                  pop;
+  wire [      `HSB_LINE_DATA_BITS-1:0] head_data;
+  wire [            SNOOP_ID_BITS-1:0] head_id;
 
   assign tail_plus_one = (tail_reg == LAST_INDEX) ? {INDEX_BITS{1'b0}} : tail_reg + 1'b1;
   assign tail_plus_two = (tail_plus_one == LAST_INDEX) ? {INDEX_BITS{1'b0}} : tail_plus_one + 1'b1;
   assign head_plus_one = (head_reg == LAST_INDEX) ? {INDEX_BITS{1'b0}} : head_reg + 1'b1;
   assign slot_b = push_a_valid ? tail_plus_one : tail_reg;
 
-  assign head_data = data_reg[head_reg*512+:512];
+  assign head_data = data_reg[head_reg*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS];
   assign head_id = id_reg[head_reg*SNOOP_ID_BITS+:SNOOP_ID_BITS];
 
   // beats held, the half-sent head line counted as one
@@ -144,11 +144,11 @@ module hsb_mshr_obq #(
   always @(posedge clk) begin
     if (load) begin
       if (wb_half_reg) begin
-        out_data_reg <= wb_data[511:256];
+        out_data_reg <= wb_data[`HSB_LINE_DATA_BITS-1:`HSB_BEAT_BITS];
       end else if ((count_reg != {COUNT_BITS{1'b0}}) && !wb_first) begin
-        out_data_reg <= half_reg ? head_data[511:256] : head_data[255:0];
+        out_data_reg <= half_reg ? head_data[`HSB_LINE_DATA_BITS-1:`HSB_BEAT_BITS] : head_data[`HSB_BEAT_BITS-1:0];
       end else begin
-        out_data_reg <= wb_data[255:0];
+        out_data_reg <= wb_data[`HSB_BEAT_BITS-1:0];
       end
     end
   end
@@ -180,10 +180,10 @@ module hsb_mshr_obq #(
       localparam [INDEX_BITS-1:0] SLOT = i;
       always @(posedge clk) begin
         if (push_b_valid && (slot_b == SLOT)) begin
-          data_reg[i*512+:512] <= push_b_data;
+          data_reg[i*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS] <= push_b_data;
           id_reg[i*SNOOP_ID_BITS+:SNOOP_ID_BITS] <= push_b_id;
         end else if (push_a_valid && (tail_reg == SLOT)) begin
-          data_reg[i*512+:512] <= push_a_data;
+          data_reg[i*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS] <= push_a_data;
           id_reg[i*SNOOP_ID_BITS+:SNOOP_ID_BITS] <= push_a_id;
         end
       end

@@ -4,20 +4,20 @@ module hsb_mshr_ret #(
     parameter MSHRS        = 16,
     parameter LOAD_ID_BITS = 8
 ) (
-    input  wire                            clk,
-    input  wire                            rst,
-    input  wire [               MSHRS-1:0] entry_return,
-    input  wire [               MSHRS-1:0] entry_data_ok,
-    input  wire [             MSHRS*4-1:0] waiter_valid,
-    input  wire [MSHRS*4*LOAD_ID_BITS-1:0] waiter_id,
-    input  wire [           MSHRS*4*6-1:0] waiter_offset,
-    input  wire [           MSHRS*4*2-1:0] waiter_size,
-    input  wire [           MSHRS*512-1:0] line_data,
-    output wire [             MSHRS*4-1:0] pick_mask,
-    output wire                            s_mret_valid,
-    output wire [        LOAD_ID_BITS-1:0] s_mret_id,
-    output wire [                     2:0] s_mret_reason,
-    output wire [                    63:0] s_mret_data
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire [                    MSHRS-1:0] entry_return,
+    input  wire [                    MSHRS-1:0] entry_data_ok,
+    input  wire [                  MSHRS*4-1:0] waiter_valid,
+    input  wire [     MSHRS*4*LOAD_ID_BITS-1:0] waiter_id,
+    input  wire [                MSHRS*4*6-1:0] waiter_offset,
+    input  wire [                MSHRS*4*2-1:0] waiter_size,
+    input  wire [MSHRS*`HSB_LINE_DATA_BITS-1:0] line_data,
+    output wire [                  MSHRS*4-1:0] pick_mask,
+    output wire                                 s_mret_valid,
+    output wire [             LOAD_ID_BITS-1:0] s_mret_id,
+    output wire [                          2:0] s_mret_reason,
+    output wire [                         63:0] s_mret_data
 );
 
   localparam MSHR_ID_BITS = $clog2(MSHRS);
@@ -90,10 +90,10 @@ module hsb_mshr_ret #(
   end
 
   // load value from the line
-  wire [511:0] line = line_data[pick_mshr_reg*512+:512];
-  wire [ 63:0] word = line[pick_offset_reg[5:3]*64+:64];
-  wire [ 63:0] shifted = word >> {pick_offset_reg[2:0], 3'b000};
-  reg  [ 63:0] value;
+  wire [`HSB_LINE_DATA_BITS-1:0] line = line_data[pick_mshr_reg*`HSB_LINE_DATA_BITS+: `HSB_LINE_DATA_BITS];
+  wire [63:0] word = line[pick_offset_reg[5:3]*64+:64];
+  wire [63:0] shifted = word >> {pick_offset_reg[2:0], 3'b000};
+  reg [63:0] value;
 
   always @* begin
     case (pick_size_reg)

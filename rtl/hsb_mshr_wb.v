@@ -5,53 +5,53 @@ module hsb_mshr_wb #(
     parameter WB_BUFFERS    = 8,
     parameter SNOOP_ID_BITS = 8
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire                          reserve_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] reserve_index,
-    input  wire                          ord_reserve,
-    input  wire                          fill_done_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] fill_done_index,
-    input  wire                          fill_done_victim,
-    input  wire [                  41:0] fill_done_line,
-    input  wire                          walk_done_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] walk_done_index,
-    input  wire                          walk_done_victim,
-    input  wire [                  41:0] walk_done_line,
-    input  wire [             MSHRS-1:0] victim_open,
-    input  wire [             MSHRS-1:0] entry_open,
-    input  wire                          req_take_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] req_take_index,
-    input  wire                          go_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] go_index,
-    input  wire                          victim_data_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] victim_data_index,
-    input  wire [                 511:0] victim_data,
-    input  wire                          take_valid,
-    input  wire [$clog2(WB_BUFFERS)-1:0] take_index,
-    input  wire [     SNOOP_ID_BITS-1:0] take_id,
-    output wire [        WB_BUFFERS-1:0] buffer_free,
-    output wire [        WB_BUFFERS-1:0] buffer_active,
-    output wire [        WB_BUFFERS-1:0] buffer_request,
-    output wire [        WB_BUFFERS-1:0] buffer_wait_go,
-    output wire [     WB_BUFFERS*42-1:0] buffer_line,
-    output wire                          spare_valid,
-    output reg  [$clog2(WB_BUFFERS)-1:0] spare_index,
-    output wire                          take_late_valid,
-    output wire [     SNOOP_ID_BITS-1:0] take_late_id,
-    output wire                          take_push_valid,
-    output wire [     SNOOP_ID_BITS-1:0] take_push_id,
-    output wire [                 511:0] take_push_data,
-    output wire                          send_valid,
-    output wire [     SNOOP_ID_BITS-1:0] send_id,
-    output wire                          send_cancel,
-    output wire [                 511:0] send_data,
-    input  wire                          send_done,
-    input  wire                          end_valid,
-    input  wire [     SNOOP_ID_BITS-1:0] end_id
+    input  wire                                      clk,
+    input  wire                                      rst,
+    input  wire                                      reserve_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] reserve_index,
+    input  wire                                      ord_reserve,
+    input  wire                                      fill_done_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] fill_done_index,
+    input  wire                                      fill_done_victim,
+    input  wire [           `HSB_LINE_ADDR_BITS-1:0] fill_done_line,
+    input  wire                                      walk_done_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] walk_done_index,
+    input  wire                                      walk_done_victim,
+    input  wire [           `HSB_LINE_ADDR_BITS-1:0] walk_done_line,
+    input  wire [                         MSHRS-1:0] victim_open,
+    input  wire [                         MSHRS-1:0] entry_open,
+    input  wire                                      req_take_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] req_take_index,
+    input  wire                                      go_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] go_index,
+    input  wire                                      victim_data_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] victim_data_index,
+    input  wire [           `HSB_LINE_DATA_BITS-1:0] victim_data,
+    input  wire                                      take_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] take_index,
+    input  wire [                 SNOOP_ID_BITS-1:0] take_id,
+    output wire [                    WB_BUFFERS-1:0] buffer_free,
+    output wire [                    WB_BUFFERS-1:0] buffer_active,
+    output wire [                    WB_BUFFERS-1:0] buffer_request,
+    output wire [                    WB_BUFFERS-1:0] buffer_wait_go,
+    output wire [WB_BUFFERS*`HSB_LINE_ADDR_BITS-1:0] buffer_line,
+    output wire                                      spare_valid,
+    output reg  [            $clog2(WB_BUFFERS)-1:0] spare_index,
+    output wire                                      take_late_valid,
+    output wire [                 SNOOP_ID_BITS-1:0] take_late_id,
+    output wire                                      take_push_valid,
+    output wire [                 SNOOP_ID_BITS-1:0] take_push_id,
+    output wire [           `HSB_LINE_DATA_BITS-1:0] take_push_data,
+    output wire                                      send_valid,
+    output wire [                 SNOOP_ID_BITS-1:0] send_id,
+    output wire                                      send_cancel,
+    output wire [           `HSB_LINE_DATA_BITS-1:0] send_data,
+    input  wire                                      send_done,
+    input  wire                                      end_valid,
+    input  wire [                 SNOOP_ID_BITS-1:0] end_id
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam INDEX_BITS = $clog2(WB_BUFFERS);
   localparam STATE_BITS = 3;
   localparam [INDEX_BITS-1:0] RESERVED_INDEX = {INDEX_BITS{1'b1}};
@@ -65,26 +65,26 @@ module hsb_mshr_wb #(
   localparam [STATE_BITS-1:0] ST_SEND = 3'd4;
   localparam [STATE_BITS-1:0] ST_DRAIN = 3'd5;
 
-  reg     [   WB_BUFFERS*STATE_BITS-1:0] state_reg;
-  reg     [    WB_BUFFERS*LINE_BITS-1:0] line_reg;
-  reg     [          WB_BUFFERS*512-1:0] data_reg;
-  reg     [              WB_BUFFERS-1:0] data_valid_reg;
-  reg     [              WB_BUFFERS-1:0] taken_reg;
-  reg     [              WB_BUFFERS-1:0] take_wait_reg;
-  reg     [WB_BUFFERS*SNOOP_ID_BITS-1:0] take_id_reg;
-  reg     [        WB_BUFFERS*MSHRS-1:0] wait_mshr_reg;
+  reg [WB_BUFFERS*STATE_BITS-1:0] state_reg;
+  reg [WB_BUFFERS*LINE_BITS-1:0] line_reg;
+  reg [WB_BUFFERS*`HSB_LINE_DATA_BITS-1:0] data_reg;
+  reg [WB_BUFFERS-1:0] data_valid_reg;
+  reg [WB_BUFFERS-1:0] taken_reg;
+  reg [WB_BUFFERS-1:0] take_wait_reg;
+  reg [WB_BUFFERS*SNOOP_ID_BITS-1:0] take_id_reg;
+  reg [WB_BUFFERS*MSHRS-1:0] wait_mshr_reg;
 
-  reg                                    sending_reg;
-  reg     [              INDEX_BITS-1:0] sending_index_reg;
-  wire    [              WB_BUFFERS-1:0] send_ready;
-  wire                                   send_pick_valid;
-  wire    [              INDEX_BITS-1:0] send_pick_index;
-  wire                                   send_load;
+  reg sending_reg;
+  reg [INDEX_BITS-1:0] sending_index_reg;
+  wire [WB_BUFFERS-1:0] send_ready;
+  wire send_pick_valid;
+  wire [INDEX_BITS-1:0] send_pick_index;
+  wire send_load;
 
   // first free buffer for an ordinary fill
-  wire    [              WB_BUFFERS-1:0] spare = buffer_free & {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
-  reg                                    spare_found;
-  integer                                n;
+  wire [WB_BUFFERS-1:0] spare = buffer_free & {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
+  reg spare_found;
+  integer n;
 
   assign spare_valid = spare != {WB_BUFFERS{1'b0}};
 
@@ -108,7 +108,7 @@ module hsb_mshr_wb #(
       take_id_reg[victim_data_index*SNOOP_ID_BITS+:SNOOP_ID_BITS] : take_id;
   assign take_push_valid = take_valid && data_ready[take_index];
   assign take_push_id = take_id;
-  assign take_push_data = data_reg[take_index*512+:512];
+  assign take_push_data = data_reg[take_index*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS];
 
   // data send selection, held until both beats are out
   assign send_load = !sending_reg || send_done;
@@ -138,7 +138,7 @@ module hsb_mshr_wb #(
   assign send_valid  = sending_reg;
   assign send_id     = ID_BASE + {{(SNOOP_ID_BITS - INDEX_BITS) {1'b0}}, sending_index_reg};
   assign send_cancel = taken_reg[sending_index_reg];
-  assign send_data   = data_reg[sending_index_reg*512+:512];
+  assign send_data   = data_reg[sending_index_reg*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS];
 
   genvar k;
   generate
@@ -244,7 +244,7 @@ module hsb_mshr_wb #(
           line_reg[k*LINE_BITS+:LINE_BITS] <= walk_done ? walk_done_line : fill_done_line;
         end
         if (data_in) begin
-          data_reg[k*512+:512] <= victim_data;
+          data_reg[k*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS] <= victim_data;
         end
         if (take) begin
           take_id_reg[k*SNOOP_ID_BITS+:SNOOP_ID_BITS] <= take_id;

@@ -39,27 +39,27 @@ module hsb_sb #(
     input  wire                     fwd_sb_seal,
 
     // head item for the group sequencer
-    output wire                                     sb_grp_valid,
-    output wire [                              1:0] sb_grp_kind,
-    output wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_head,
-    output wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
-    output wire [                   EPOCH_BITS-1:0] sb_grp_epoch,
-    output wire                                     sb_grp_next_valid,
-    output wire [           $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
-    output wire [        $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
-    output wire [                              3:0] sb_grp_amo_op,
-    output wire [                              5:0] sb_grp_amo_offset,
-    output wire [                              1:0] sb_grp_amo_size,
-    output wire [                             63:0] sb_grp_amo_operand,
-    output wire [                SB_ENTRIES*42-1:0] sb_entry_line,
-    output wire [                   SB_ENTRIES-1:0] sb_entry_full,
-    input  wire                                     grp_sb_merge_valid,
-    input  wire [           $clog2(SB_ENTRIES)-1:0] grp_sb_merge_index,
-    input  wire [                            511:0] grp_sb_merge_data,
-    input  wire [BULK_PORTS*$clog2(SB_ENTRIES)-1:0] grp_sb_read_index,
-    output wire [               BULK_PORTS*512-1:0] sb_grp_read_data,
-    input  wire                                     grp_sb_done,
-    output wire                                     sb_old_epoch,
+    output wire                                      sb_grp_valid,
+    output wire [                               1:0] sb_grp_kind,
+    output wire [            $clog2(SB_ENTRIES)-1:0] sb_grp_head,
+    output wire [         $clog2(GROUP_LINES+1)-1:0] sb_grp_count,
+    output wire [                    EPOCH_BITS-1:0] sb_grp_epoch,
+    output wire                                      sb_grp_next_valid,
+    output wire [            $clog2(SB_ENTRIES)-1:0] sb_grp_next_head,
+    output wire [         $clog2(GROUP_LINES+1)-1:0] sb_grp_next_count,
+    output wire [                               3:0] sb_grp_amo_op,
+    output wire [                               5:0] sb_grp_amo_offset,
+    output wire [                               1:0] sb_grp_amo_size,
+    output wire [                              63:0] sb_grp_amo_operand,
+    output wire [SB_ENTRIES*`HSB_LINE_ADDR_BITS-1:0] sb_entry_line,
+    output wire [                    SB_ENTRIES-1:0] sb_entry_full,
+    input  wire                                      grp_sb_merge_valid,
+    input  wire [            $clog2(SB_ENTRIES)-1:0] grp_sb_merge_index,
+    input  wire [           `HSB_LINE_DATA_BITS-1:0] grp_sb_merge_data,
+    input  wire [ BULK_PORTS*$clog2(SB_ENTRIES)-1:0] grp_sb_read_index,
+    output wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] sb_grp_read_data,
+    input  wire                                      grp_sb_done,
+    output wire                                      sb_old_epoch,
 
     // events
     output wire [COMMIT_WIDTH-1:0] sb_ev_merge
@@ -68,11 +68,11 @@ module hsb_sb #(
   localparam N = SB_ENTRIES;
   localparam W = COMMIT_WIDTH;
   localparam LANES = 2;
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
   localparam COUNT_BITS = $clog2(GROUP_LINES + 1);
   localparam RANK_BITS = 15;
-  localparam LINE_DATA_BITS = 512;
+  localparam LINE_DATA_BITS = `HSB_LINE_DATA_BITS;
   localparam integer ENTRY_TOTAL_WIDE = SB_ENTRIES;
   localparam integer GROUP_LIMIT_WIDE = GROUP_LINES;
   localparam [IDX_BITS:0] ENTRY_TOTAL = ENTRY_TOTAL_WIDE[IDX_BITS:0];

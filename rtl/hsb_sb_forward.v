@@ -1,3 +1,5 @@
+`include "hsb_defs.vh"
+
 module hsb_sb_forward #(
     parameter SB_ENTRIES = 32
 ) (
@@ -12,11 +14,11 @@ module hsb_sb_forward #(
     output wire [63:0] forward_data,
 
     // entries
-    input wire [        SB_ENTRIES-1:0] entry_search,
-    input wire [     SB_ENTRIES*42-1:0] entry_line,
-    input wire [     SB_ENTRIES*64-1:0] entry_mask,
-    input wire [    SB_ENTRIES*512-1:0] entry_data,
-    input wire [$clog2(SB_ENTRIES)-1:0] tail,
+    input wire [                    SB_ENTRIES-1:0] entry_search,
+    input wire [SB_ENTRIES*`HSB_LINE_ADDR_BITS-1:0] entry_line,
+    input wire [                 SB_ENTRIES*64-1:0] entry_mask,
+    input wire [SB_ENTRIES*`HSB_LINE_DATA_BITS-1:0] entry_data,
+    input wire [            $clog2(SB_ENTRIES)-1:0] tail,
 
     // stores in the entry stage
     input wire [  1:0] lane_store,
@@ -27,7 +29,7 @@ module hsb_sb_forward #(
 );
 
   localparam N = SB_ENTRIES;
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
 
   `include "hsb_sb_youngest.vh"
@@ -52,7 +54,7 @@ module hsb_sb_forward #(
     for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
       wire hit = entry_search[entry] && entry_line[entry*LINE_BITS+:LINE_BITS] == line;
       wire [7:0] entry_bits = entry_mask[entry*64+dword*8+:8];
-      assign word[entry*64+:64] = entry_data[entry*512+dword*64+:64];
+      assign word[entry*64+:64] = entry_data[entry*`HSB_LINE_DATA_BITS+dword*64+:64];
       for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_cover
         assign byte_cover[byte_index*N+entry] = hit && entry_bits[byte_index];
       end

@@ -1,20 +1,22 @@
+`include "hsb_defs.vh"
+
 module hsb_sb_line (
     input wire clk,
 
     // writes
-    input wire         write0,
-    input wire         write1,
-    input wire         fill,
-    input wire [ 63:0] lane_bytes0,
-    input wire [ 63:0] lane_bytes1,
-    input wire [127:0] lane_data,
-    input wire [ 63:0] stored_mask,
-    input wire [511:0] fill_data,
+    input wire                           write0,
+    input wire                           write1,
+    input wire                           fill,
+    input wire [                   63:0] lane_bytes0,
+    input wire [                   63:0] lane_bytes1,
+    input wire [                  127:0] lane_data,
+    input wire [                   63:0] stored_mask,
+    input wire [`HSB_LINE_DATA_BITS-1:0] fill_data,
 
-    output wire [511:0] line_data
+    output wire [`HSB_LINE_DATA_BITS-1:0] line_data
 );
 
-  reg [511:0] data_reg;
+  reg [`HSB_LINE_DATA_BITS-1:0] data_reg;
   integer byte_index;
 
   // lane 1 is the younger store, and a fill keeps every byte already stored

@@ -1,14 +1,16 @@
+`include "hsb_defs.vh"
+
 module hsb_sb_read #(
     parameter SB_ENTRIES = 32
 ) (
-    input  wire [$clog2(SB_ENTRIES)-1:0] read_index,
-    input  wire [    SB_ENTRIES*512-1:0] entry_data,
-    output wire [                 511:0] read_data
+    input  wire [            $clog2(SB_ENTRIES)-1:0] read_index,
+    input  wire [SB_ENTRIES*`HSB_LINE_DATA_BITS-1:0] entry_data,
+    output wire [           `HSB_LINE_DATA_BITS-1:0] read_data
 );
 
   localparam N = SB_ENTRIES;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
-  localparam LINE_DATA_BITS = 512;
+  localparam LINE_DATA_BITS = `HSB_LINE_DATA_BITS;
 
   reg [N*LINE_DATA_BITS-1:0] tree;
   integer level;

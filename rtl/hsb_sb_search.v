@@ -1,3 +1,5 @@
+`include "hsb_defs.vh"
+
 module hsb_sb_search #(
     parameter SB_ENTRIES = 32,
     parameter LOAD_PORTS = 2
@@ -13,11 +15,11 @@ module hsb_sb_search #(
     output wire [64*LOAD_PORTS-1:0] sb_fwd_data,
 
     // entries
-    input wire [        SB_ENTRIES-1:0] entry_search,
-    input wire [     SB_ENTRIES*42-1:0] entry_line,
-    input wire [     SB_ENTRIES*64-1:0] entry_mask,
-    input wire [    SB_ENTRIES*512-1:0] entry_data,
-    input wire [$clog2(SB_ENTRIES)-1:0] tail,
+    input wire [                    SB_ENTRIES-1:0] entry_search,
+    input wire [SB_ENTRIES*`HSB_LINE_ADDR_BITS-1:0] entry_line,
+    input wire [                 SB_ENTRIES*64-1:0] entry_mask,
+    input wire [SB_ENTRIES*`HSB_LINE_DATA_BITS-1:0] entry_data,
+    input wire [            $clog2(SB_ENTRIES)-1:0] tail,
 
     // youngest entry of each offered store's line and rank
     input  wire [            83:0] store_line,
@@ -35,7 +37,7 @@ module hsb_sb_search #(
 
   localparam N = SB_ENTRIES;
   localparam P = LOAD_PORTS;
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam IDX_BITS = $clog2(SB_ENTRIES);
   localparam RANK_BITS = 15;
 

@@ -9,11 +9,11 @@ module hsb_snp #(
     input wire rst,
 
     // l2 snoops
-    input  wire                     m_snp_valid,
-    output wire                     m_snp_ready,
-    input  wire [              1:0] m_snp_opcode,
-    input  wire [SNOOP_ID_BITS-1:0] m_snp_id,
-    input  wire [             41:0] m_snp_line,
+    input  wire                           m_snp_valid,
+    output wire                           m_snp_ready,
+    input  wire [                    1:0] m_snp_opcode,
+    input  wire [      SNOOP_ID_BITS-1:0] m_snp_id,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] m_snp_line,
 
     // l2 snoop responses and completion acknowledgements
     output wire                     m_srsp_valid,
@@ -26,7 +26,7 @@ module hsb_snp #(
     output wire                           snp_l1_valid,
     output wire                           snp_l1_replay,
     output wire [                    1:0] snp_l1_opcode,
-    output wire [                   41:0] snp_l1_line,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] snp_l1_line,
     output wire [      SNOOP_ID_BITS-1:0] snp_l1_id,
     output wire [$clog2(GROUP_LINES)-1:0] snp_l1_slot,
     input  wire                           l1_snp_ready,
@@ -38,7 +38,7 @@ module hsb_snp #(
     input wire                           l1_snp_res_replay,
     input wire [      SNOOP_ID_BITS-1:0] l1_snp_res_id,
     input wire [                    1:0] l1_snp_res_opcode,
-    input wire [                   41:0] l1_snp_res_line,
+    input wire [`HSB_LINE_ADDR_BITS-1:0] l1_snp_res_line,
     input wire [$clog2(GROUP_LINES)-1:0] l1_snp_res_slot,
 
     // parking control
@@ -52,10 +52,10 @@ module hsb_snp #(
     input  wire                   mshr_snp_obq_high,
 
     // notices
-    input  wire        l1_notice_valid,
-    input  wire [41:0] l1_notice_line,
-    output wire        s_notice_valid,
-    output wire [41:0] s_notice_line,
+    input  wire                           l1_notice_valid,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] l1_notice_line,
+    output wire                           s_notice_valid,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] s_notice_line,
 
     // events and errors
     output wire snp_ev_park,
@@ -63,7 +63,7 @@ module hsb_snp #(
     output wire snp_err
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam SLOT_BITS = $clog2(GROUP_LINES);
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_PTR_BITS = 2;

@@ -62,8 +62,8 @@ module hsb_top #(
     output wire [            63:0] s_mret_data,
 
     // notices to the load queue
-    output wire        s_notice_valid,
-    output wire [41:0] s_notice_line,
+    output wire                           s_notice_valid,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] s_notice_line,
 
     // apb registers
     input  wire        s_apb_psel,
@@ -78,11 +78,11 @@ module hsb_top #(
     output wire        s_apb_pslverr,
 
     // l2 request channel
-    output wire                   m_req_valid,
-    input  wire                   m_req_ready,
-    output wire [            2:0] m_req_opcode,
-    output wire [TXN_ID_BITS-1:0] m_req_id,
-    output wire [           41:0] m_req_line,
+    output wire                           m_req_valid,
+    input  wire                           m_req_ready,
+    output wire [                    2:0] m_req_opcode,
+    output wire [        TXN_ID_BITS-1:0] m_req_id,
+    output wire [`HSB_LINE_ADDR_BITS-1:0] m_req_line,
 
     // l2 dataless responses
     input  wire                   m_rsp_valid,
@@ -91,19 +91,19 @@ module hsb_top #(
     input  wire [TXN_ID_BITS-1:0] m_rsp_id,
 
     // l2 inbound data
-    input  wire                   m_rdat_valid,
-    output wire                   m_rdat_ready,
-    input  wire [TXN_ID_BITS-1:0] m_rdat_id,
-    input  wire                   m_rdat_state,
-    input  wire                   m_rdat_last,
-    input  wire [          255:0] m_rdat_data,
+    input  wire                      m_rdat_valid,
+    output wire                      m_rdat_ready,
+    input  wire [   TXN_ID_BITS-1:0] m_rdat_id,
+    input  wire                      m_rdat_state,
+    input  wire                      m_rdat_last,
+    input  wire [`HSB_BEAT_BITS-1:0] m_rdat_data,
 
     // l2 snoops
-    input  wire                     m_snp_valid,
-    output wire                     m_snp_ready,
-    input  wire [              1:0] m_snp_opcode,
-    input  wire [SNOOP_ID_BITS-1:0] m_snp_id,
-    input  wire [             41:0] m_snp_line,
+    input  wire                           m_snp_valid,
+    output wire                           m_snp_ready,
+    input  wire [                    1:0] m_snp_opcode,
+    input  wire [      SNOOP_ID_BITS-1:0] m_snp_id,
+    input  wire [`HSB_LINE_ADDR_BITS-1:0] m_snp_line,
 
     // l2 snoop responses and completion acknowledgements
     output wire                     m_srsp_valid,
@@ -113,16 +113,16 @@ module hsb_top #(
     output wire                     m_srsp_state,
 
     // l2 outbound data
-    output wire                     m_wdat_valid,
-    input  wire                     m_wdat_ready,
-    output wire                     m_wdat_kind,
-    output wire [SNOOP_ID_BITS-1:0] m_wdat_id,
-    output wire                     m_wdat_cancel,
-    output wire                     m_wdat_last,
-    output wire [            255:0] m_wdat_data
+    output wire                      m_wdat_valid,
+    input  wire                      m_wdat_ready,
+    output wire                      m_wdat_kind,
+    output wire [ SNOOP_ID_BITS-1:0] m_wdat_id,
+    output wire                      m_wdat_cancel,
+    output wire                      m_wdat_last,
+    output wire [`HSB_BEAT_BITS-1:0] m_wdat_data
 );
 
-  localparam LINE_BITS = 42;
+  localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
   localparam SQ_IDX_BITS = $clog2(SQ_ENTRIES) + 1;
   localparam SB_IDX_BITS = $clog2(SB_ENTRIES);
   localparam SET_BITS = $clog2(L1_SETS);
@@ -137,220 +137,220 @@ module hsb_top #(
   localparam P = LOAD_PORTS;
 
   // configuration
-  wire [                       1:0] cfg_mode;
-  wire                              cfg_narrow;
-  wire [                      15:0] cfg_drain_timer;
-  wire [             SB_IDX_BITS:0] cfg_watermark;
-  wire [               L1_WAYS-1:0] cfg_way_enable;
-  wire [                       3:0] cfg_rank_bits;
-  wire [            EPOCH_BITS-1:0] cfg_epoch;
-  wire                              cfg_seal_req;
-  wire                              cfg_lock_hold;
-  wire                              cfg_walk_valid;
-  wire [              WAY_BITS-1:0] cfg_walk_way;
-  wire                              sb_old_epoch;
-  wire                              l1_walk_done;
+  wire [                               1:0] cfg_mode;
+  wire                                      cfg_narrow;
+  wire [                              15:0] cfg_drain_timer;
+  wire [                     SB_IDX_BITS:0] cfg_watermark;
+  wire [                       L1_WAYS-1:0] cfg_way_enable;
+  wire [                               3:0] cfg_rank_bits;
+  wire [                    EPOCH_BITS-1:0] cfg_epoch;
+  wire                                      cfg_seal_req;
+  wire                                      cfg_lock_hold;
+  wire                                      cfg_walk_valid;
+  wire [                      WAY_BITS-1:0] cfg_walk_way;
+  wire                                      sb_old_epoch;
+  wire                                      l1_walk_done;
 
   // sq to sb transfer
-  wire [                     W-1:0] sq_sb_valid;
-  wire [                   2*W-1:0] sq_sb_kind;
-  wire [                   4*W-1:0] sq_sb_amo_op;
-  wire [                  48*W-1:0] sq_sb_addr;
-  wire [                   2*W-1:0] sq_sb_size;
-  wire [                  64*W-1:0] sq_sb_data;
-  wire [                     W-1:0] sb_sq_ready;
+  wire [                             W-1:0] sq_sb_valid;
+  wire [                           2*W-1:0] sq_sb_kind;
+  wire [                           4*W-1:0] sq_sb_amo_op;
+  wire [                          48*W-1:0] sq_sb_addr;
+  wire [                           2*W-1:0] sq_sb_size;
+  wire [                          64*W-1:0] sq_sb_data;
+  wire [                             W-1:0] sb_sq_ready;
 
   // forwarding searches
-  wire [                     P-1:0] fwd_sq_valid;
-  wire [                  48*P-1:0] fwd_sq_addr;
-  wire [                   2*P-1:0] fwd_sq_size;
-  wire [         SQ_IDX_BITS*P-1:0] fwd_sq_bound;
-  wire [                   8*P-1:0] sq_fwd_mask;
-  wire [                  64*P-1:0] sq_fwd_data;
-  wire [                     P-1:0] sq_fwd_data_pending;
-  wire [                     P-1:0] sq_fwd_addr_unknown;
-  wire [                     P-1:0] sq_fwd_amo_older;
-  wire [                     P-1:0] fwd_sb_valid;
-  wire [                  48*P-1:0] fwd_sb_addr;
-  wire [                   2*P-1:0] fwd_sb_size;
-  wire [                   8*P-1:0] sb_fwd_mask;
-  wire [                  64*P-1:0] sb_fwd_data;
-  wire                              sb_fwd_amo_pending;
-  wire                              fwd_sb_seal;
-  wire                              grp_amo_busy;
+  wire [                             P-1:0] fwd_sq_valid;
+  wire [                          48*P-1:0] fwd_sq_addr;
+  wire [                           2*P-1:0] fwd_sq_size;
+  wire [                 SQ_IDX_BITS*P-1:0] fwd_sq_bound;
+  wire [                           8*P-1:0] sq_fwd_mask;
+  wire [                          64*P-1:0] sq_fwd_data;
+  wire [                             P-1:0] sq_fwd_data_pending;
+  wire [                             P-1:0] sq_fwd_addr_unknown;
+  wire [                             P-1:0] sq_fwd_amo_older;
+  wire [                             P-1:0] fwd_sb_valid;
+  wire [                          48*P-1:0] fwd_sb_addr;
+  wire [                           2*P-1:0] fwd_sb_size;
+  wire [                           8*P-1:0] sb_fwd_mask;
+  wire [                          64*P-1:0] sb_fwd_data;
+  wire                                      sb_fwd_amo_pending;
+  wire                                      fwd_sb_seal;
+  wire                                      grp_amo_busy;
 
   // load lookups in the l1
-  wire [                     P-1:0] fwd_l1_tag_valid;
-  wire [           LINE_BITS*P-1:0] fwd_l1_tag_line;
-  wire [                     P-1:0] l1_fwd_tag_grant;
-  wire [                     P-1:0] l1_fwd_hit;
-  wire [            WAY_BITS*P-1:0] l1_fwd_way;
-  wire [                     P-1:0] fwd_l1_data_valid;
-  wire [            SET_BITS*P-1:0] fwd_l1_data_set;
-  wire [            WAY_BITS*P-1:0] fwd_l1_data_way;
-  wire [                     P-1:0] fwd_l1_data_half;
-  wire [                     P-1:0] l1_fwd_data_grant;
-  wire [                 256*P-1:0] l1_fwd_data;
+  wire [                             P-1:0] fwd_l1_tag_valid;
+  wire [                   LINE_BITS*P-1:0] fwd_l1_tag_line;
+  wire [                             P-1:0] l1_fwd_tag_grant;
+  wire [                             P-1:0] l1_fwd_hit;
+  wire [                    WAY_BITS*P-1:0] l1_fwd_way;
+  wire [                             P-1:0] fwd_l1_data_valid;
+  wire [                    SET_BITS*P-1:0] fwd_l1_data_set;
+  wire [                    WAY_BITS*P-1:0] fwd_l1_data_way;
+  wire [                             P-1:0] fwd_l1_data_half;
+  wire [                             P-1:0] l1_fwd_data_grant;
+  wire [              `HSB_BEAT_BITS*P-1:0] l1_fwd_data;
 
   // load misses
-  wire [                     P-1:0] fwd_mshr_valid;
-  wire [           LINE_BITS*P-1:0] fwd_mshr_line;
-  wire [        LOAD_ID_BITS*P-1:0] fwd_mshr_id;
-  wire [                   6*P-1:0] fwd_mshr_offset;
-  wire [                   2*P-1:0] fwd_mshr_size;
-  wire [                     P-1:0] mshr_fwd_accept;
+  wire [                             P-1:0] fwd_mshr_valid;
+  wire [                   LINE_BITS*P-1:0] fwd_mshr_line;
+  wire [                LOAD_ID_BITS*P-1:0] fwd_mshr_id;
+  wire [                           6*P-1:0] fwd_mshr_offset;
+  wire [                           2*P-1:0] fwd_mshr_size;
+  wire [                             P-1:0] mshr_fwd_accept;
 
   // sb head item and entry contents
-  wire                              sb_grp_valid;
-  wire [                       1:0] sb_grp_kind;
-  wire [           SB_IDX_BITS-1:0] sb_grp_head;
-  wire [            COUNT_BITS-1:0] sb_grp_count;
-  wire [            EPOCH_BITS-1:0] sb_grp_epoch;
-  wire                              sb_grp_next_valid;
-  wire [           SB_IDX_BITS-1:0] sb_grp_next_head;
-  wire [            COUNT_BITS-1:0] sb_grp_next_count;
-  wire [                       3:0] sb_grp_amo_op;
-  wire [                       5:0] sb_grp_amo_offset;
-  wire [                       1:0] sb_grp_amo_size;
-  wire [                      63:0] sb_grp_amo_operand;
-  wire [  SB_ENTRIES*LINE_BITS-1:0] sb_entry_line;
-  wire [            SB_ENTRIES-1:0] sb_entry_full;
-  wire                              grp_sb_merge_valid;
-  wire [           SB_IDX_BITS-1:0] grp_sb_merge_index;
-  wire [                     511:0] grp_sb_merge_data;
-  wire [BULK_PORTS*SB_IDX_BITS-1:0] grp_sb_read_index;
-  wire [        BULK_PORTS*512-1:0] sb_grp_read_data;
-  wire                              grp_sb_done;
+  wire                                      sb_grp_valid;
+  wire [                               1:0] sb_grp_kind;
+  wire [                   SB_IDX_BITS-1:0] sb_grp_head;
+  wire [                    COUNT_BITS-1:0] sb_grp_count;
+  wire [                    EPOCH_BITS-1:0] sb_grp_epoch;
+  wire                                      sb_grp_next_valid;
+  wire [                   SB_IDX_BITS-1:0] sb_grp_next_head;
+  wire [                    COUNT_BITS-1:0] sb_grp_next_count;
+  wire [                               3:0] sb_grp_amo_op;
+  wire [                               5:0] sb_grp_amo_offset;
+  wire [                               1:0] sb_grp_amo_size;
+  wire [                              63:0] sb_grp_amo_operand;
+  wire [          SB_ENTRIES*LINE_BITS-1:0] sb_entry_line;
+  wire [                    SB_ENTRIES-1:0] sb_entry_full;
+  wire                                      grp_sb_merge_valid;
+  wire [                   SB_IDX_BITS-1:0] grp_sb_merge_index;
+  wire [           `HSB_LINE_DATA_BITS-1:0] grp_sb_merge_data;
+  wire [        BULK_PORTS*SB_IDX_BITS-1:0] grp_sb_read_index;
+  wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] sb_grp_read_data;
+  wire                                      grp_sb_done;
 
   // maintenance pipeline requests from hsb_grp
-  wire                              grp_l1_valid;
-  wire [                       1:0] grp_l1_op;
-  wire [             LINE_BITS-1:0] grp_l1_line;
-  wire [             SLOT_BITS-1:0] grp_l1_slot;
-  wire                              grp_l1_need_data;
-  wire                              grp_l1_pass;
-  wire                              l1_grp_ready;
-  wire                              l1_grp_res_valid;
-  wire [                       2:0] l1_grp_res_code;
-  wire [             SLOT_BITS-1:0] l1_grp_res_slot;
-  wire [              WAY_BITS-1:0] l1_grp_res_way;
-  wire                              l1_grp_res_pass;
+  wire                                      grp_l1_valid;
+  wire [                               1:0] grp_l1_op;
+  wire [                     LINE_BITS-1:0] grp_l1_line;
+  wire [                     SLOT_BITS-1:0] grp_l1_slot;
+  wire                                      grp_l1_need_data;
+  wire                                      grp_l1_pass;
+  wire                                      l1_grp_ready;
+  wire                                      l1_grp_res_valid;
+  wire [                               2:0] l1_grp_res_code;
+  wire [                     SLOT_BITS-1:0] l1_grp_res_slot;
+  wire [                      WAY_BITS-1:0] l1_grp_res_way;
+  wire                                      l1_grp_res_pass;
 
   // bulk write and unlock
-  wire [            BULK_PORTS-1:0] grp_l1_bw_valid;
-  wire [   BULK_PORTS*SET_BITS-1:0] grp_l1_bw_set;
-  wire [   BULK_PORTS*WAY_BITS-1:0] grp_l1_bw_way;
-  wire [        BULK_PORTS*512-1:0] grp_l1_bw_data;
-  wire [            BULK_PORTS-1:0] l1_grp_bw_grant;
-  wire                              grp_l1_unlock;
+  wire [                    BULK_PORTS-1:0] grp_l1_bw_valid;
+  wire [           BULK_PORTS*SET_BITS-1:0] grp_l1_bw_set;
+  wire [           BULK_PORTS*WAY_BITS-1:0] grp_l1_bw_way;
+  wire [BULK_PORTS*`HSB_LINE_DATA_BITS-1:0] grp_l1_bw_data;
+  wire [                    BULK_PORTS-1:0] l1_grp_bw_grant;
+  wire                                      grp_l1_unlock;
 
   // ownership requests from hsb_grp
-  wire                              grp_mshr_pf_valid;
-  wire [             LINE_BITS-1:0] grp_mshr_pf_line;
-  wire                              mshr_grp_pf_ready;
-  wire                              mshr_grp_pf_fill_valid;
-  wire [             LINE_BITS-1:0] mshr_grp_pf_fill_line;
-  wire                              mshr_grp_pf_nack_valid;
-  wire [             LINE_BITS-1:0] mshr_grp_pf_nack_line;
-  wire                              grp_mshr_ord_valid;
-  wire [             LINE_BITS-1:0] grp_mshr_ord_line;
-  wire                              grp_mshr_ord_upgrade;
-  wire [              WAY_BITS-1:0] grp_mshr_ord_way;
-  wire [             SLOT_BITS-1:0] grp_mshr_ord_slot;
-  wire                              mshr_grp_ord_ready;
+  wire                                      grp_mshr_pf_valid;
+  wire [                     LINE_BITS-1:0] grp_mshr_pf_line;
+  wire                                      mshr_grp_pf_ready;
+  wire                                      mshr_grp_pf_fill_valid;
+  wire [                     LINE_BITS-1:0] mshr_grp_pf_fill_line;
+  wire                                      mshr_grp_pf_nack_valid;
+  wire [                     LINE_BITS-1:0] mshr_grp_pf_nack_line;
+  wire                                      grp_mshr_ord_valid;
+  wire [                     LINE_BITS-1:0] grp_mshr_ord_line;
+  wire                                      grp_mshr_ord_upgrade;
+  wire [                      WAY_BITS-1:0] grp_mshr_ord_way;
+  wire [                     SLOT_BITS-1:0] grp_mshr_ord_slot;
+  wire                                      mshr_grp_ord_ready;
 
   // snoops into the maintenance pipeline
-  wire                              snp_l1_valid;
-  wire                              snp_l1_replay;
-  wire [                       1:0] snp_l1_opcode;
-  wire [             LINE_BITS-1:0] snp_l1_line;
-  wire [         SNOOP_ID_BITS-1:0] snp_l1_id;
-  wire [             SLOT_BITS-1:0] snp_l1_slot;
-  wire                              l1_snp_ready;
-  wire                              l1_snp_res_valid;
-  wire [                       1:0] l1_snp_res_action;
-  wire                              l1_snp_res_state;
-  wire                              l1_snp_res_replay;
-  wire [         SNOOP_ID_BITS-1:0] l1_snp_res_id;
-  wire [                       1:0] l1_snp_res_opcode;
-  wire [             LINE_BITS-1:0] l1_snp_res_line;
-  wire [             SLOT_BITS-1:0] l1_snp_res_slot;
+  wire                                      snp_l1_valid;
+  wire                                      snp_l1_replay;
+  wire [                               1:0] snp_l1_opcode;
+  wire [                     LINE_BITS-1:0] snp_l1_line;
+  wire [                 SNOOP_ID_BITS-1:0] snp_l1_id;
+  wire [                     SLOT_BITS-1:0] snp_l1_slot;
+  wire                                      l1_snp_ready;
+  wire                                      l1_snp_res_valid;
+  wire [                               1:0] l1_snp_res_action;
+  wire                                      l1_snp_res_state;
+  wire                                      l1_snp_res_replay;
+  wire [                 SNOOP_ID_BITS-1:0] l1_snp_res_id;
+  wire [                               1:0] l1_snp_res_opcode;
+  wire [                     LINE_BITS-1:0] l1_snp_res_line;
+  wire [                     SLOT_BITS-1:0] l1_snp_res_slot;
 
   // fills into the maintenance pipeline
-  wire                              mshr_l1_fill_valid;
-  wire [          MSHR_ID_BITS-1:0] mshr_l1_fill_id;
-  wire [             LINE_BITS-1:0] mshr_l1_fill_line;
-  wire                              mshr_l1_fill_state;
-  wire                              mshr_l1_fill_lock;
-  wire                              mshr_l1_fill_dataless;
-  wire                              mshr_l1_fill_pinned;
-  wire [              WAY_BITS-1:0] mshr_l1_fill_way;
-  wire [             SLOT_BITS-1:0] mshr_l1_fill_slot;
-  wire                              mshr_l1_fill_wb_valid;
-  wire [           WB_IDX_BITS-1:0] mshr_l1_fill_wb_index;
-  wire [                     511:0] mshr_l1_fill_data;
-  wire                              l1_mshr_fill_ready;
-  wire                              l1_mshr_fill_done_valid;
-  wire [          MSHR_ID_BITS-1:0] l1_mshr_fill_done_id;
-  wire                              l1_mshr_fill_done_alloc;
-  wire                              l1_mshr_fill_done_victim;
-  wire [             LINE_BITS-1:0] l1_mshr_fill_done_victim_line;
+  wire                                      mshr_l1_fill_valid;
+  wire [                  MSHR_ID_BITS-1:0] mshr_l1_fill_id;
+  wire [                     LINE_BITS-1:0] mshr_l1_fill_line;
+  wire                                      mshr_l1_fill_state;
+  wire                                      mshr_l1_fill_lock;
+  wire                                      mshr_l1_fill_dataless;
+  wire                                      mshr_l1_fill_pinned;
+  wire [                      WAY_BITS-1:0] mshr_l1_fill_way;
+  wire [                     SLOT_BITS-1:0] mshr_l1_fill_slot;
+  wire                                      mshr_l1_fill_wb_valid;
+  wire [                   WB_IDX_BITS-1:0] mshr_l1_fill_wb_index;
+  wire [           `HSB_LINE_DATA_BITS-1:0] mshr_l1_fill_data;
+  wire                                      l1_mshr_fill_ready;
+  wire                                      l1_mshr_fill_done_valid;
+  wire [                  MSHR_ID_BITS-1:0] l1_mshr_fill_done_id;
+  wire                                      l1_mshr_fill_done_alloc;
+  wire                                      l1_mshr_fill_done_victim;
+  wire [                     LINE_BITS-1:0] l1_mshr_fill_done_victim_line;
 
   // write-back buffers seen by the pipeline
-  wire [            WB_BUFFERS-1:0] mshr_wb_valid;
-  wire [  WB_BUFFERS*LINE_BITS-1:0] mshr_wb_line;
-  wire                              l1_mshr_wb_take_valid;
-  wire [           WB_IDX_BITS-1:0] l1_mshr_wb_take_index;
-  wire [         SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id;
-  wire                              l1_mshr_walk_claim;
-  wire                              mshr_l1_walk_spare_valid;
-  wire [           WB_IDX_BITS-1:0] mshr_l1_walk_spare_index;
-  wire                              l1_mshr_walk_take;
-  wire                              l1_mshr_walk_res_valid;
-  wire [           WB_IDX_BITS-1:0] l1_mshr_walk_res_index;
-  wire                              l1_mshr_walk_res_victim;
-  wire [             LINE_BITS-1:0] l1_mshr_walk_res_line;
+  wire [                    WB_BUFFERS-1:0] mshr_wb_valid;
+  wire [          WB_BUFFERS*LINE_BITS-1:0] mshr_wb_line;
+  wire                                      l1_mshr_wb_take_valid;
+  wire [                   WB_IDX_BITS-1:0] l1_mshr_wb_take_index;
+  wire [                 SNOOP_ID_BITS-1:0] l1_mshr_wb_take_id;
+  wire                                      l1_mshr_walk_claim;
+  wire                                      mshr_l1_walk_spare_valid;
+  wire [                   WB_IDX_BITS-1:0] mshr_l1_walk_spare_index;
+  wire                                      l1_mshr_walk_take;
+  wire                                      l1_mshr_walk_res_valid;
+  wire [                   WB_IDX_BITS-1:0] l1_mshr_walk_res_index;
+  wire                                      l1_mshr_walk_res_victim;
+  wire [                     LINE_BITS-1:0] l1_mshr_walk_res_line;
 
   // read data leaving the pipeline
-  wire                              l1_rdata_valid;
-  wire [                       1:0] l1_rdata_dest;
-  wire [                       7:0] l1_rdata_tag;
-  wire [                     511:0] l1_rdata;
+  wire                                      l1_rdata_valid;
+  wire [                               1:0] l1_rdata_dest;
+  wire [                               7:0] l1_rdata_tag;
+  wire [           `HSB_LINE_DATA_BITS-1:0] l1_rdata;
 
   // notices, completion acknowledgements, outbound queue level
-  wire                              l1_notice_valid;
-  wire [             LINE_BITS-1:0] l1_notice_line;
-  wire                              mshr_snp_ack_valid;
-  wire [           TXN_ID_BITS-1:0] mshr_snp_ack_id;
-  wire                              snp_mshr_ack_ready;
-  wire                              mshr_snp_obq_high;
-  wire                              snp_park_empty;
+  wire                                      l1_notice_valid;
+  wire [                     LINE_BITS-1:0] l1_notice_line;
+  wire                                      mshr_snp_ack_valid;
+  wire [                   TXN_ID_BITS-1:0] mshr_snp_ack_id;
+  wire                                      snp_mshr_ack_ready;
+  wire                                      mshr_snp_obq_high;
+  wire                                      snp_park_empty;
 
   // events and errors
-  wire [                     W-1:0] sq_ev_commit;
-  wire [                     W-1:0] sb_ev_merge;
-  wire [                       2:0] l1_ev_write;
-  wire                              l1_ev_lock;
-  wire                              grp_ev_group;
-  wire                              snp_ev_park;
-  wire                              snp_ev_nack;
-  wire                              mshr_err;
-  wire                              snp_err;
+  wire [                             W-1:0] sq_ev_commit;
+  wire [                             W-1:0] sb_ev_merge;
+  wire [                               2:0] l1_ev_write;
+  wire                                      l1_ev_lock;
+  wire                                      grp_ev_group;
+  wire                                      snp_ev_park;
+  wire                                      snp_ev_nack;
+  wire                                      mshr_err;
+  wire                                      snp_err;
 
   // valid and ready outputs of the block, held low during reset here only
-  wire                              sq_alloc_ready;
-  wire [                     P-1:0] fwd_load_ready;
-  wire                              mshr_rsp_ready;
-  wire                              mshr_rdat_ready;
-  wire                              snp_snoop_ready;
-  wire [                     P-1:0] fwd_load_resp_valid;
-  wire                              mshr_mret_valid;
-  wire                              snp_notice_valid;
-  wire                              grp_fence_done;
-  wire                              grp_amo_resp_valid;
-  wire                              mshr_req_valid;
-  wire                              snp_srsp_valid;
-  wire                              mshr_wdat_valid;
+  wire                                      sq_alloc_ready;
+  wire [                             P-1:0] fwd_load_ready;
+  wire                                      mshr_rsp_ready;
+  wire                                      mshr_rdat_ready;
+  wire                                      snp_snoop_ready;
+  wire [                             P-1:0] fwd_load_resp_valid;
+  wire                                      mshr_mret_valid;
+  wire                                      snp_notice_valid;
+  wire                                      grp_fence_done;
+  wire                                      grp_amo_resp_valid;
+  wire                                      mshr_req_valid;
+  wire                                      snp_srsp_valid;
+  wire                                      mshr_wdat_valid;
 
   assign s_alloc_ready = sq_alloc_ready & ~rst;
   assign s_load_ready = fwd_load_ready & {P{~rst}};
