@@ -169,6 +169,9 @@ DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 4;/  LINES: 5;/'
 WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
 	-e 's/^  GROUPS: true;/  GROUPS: false;/'
 NO_LIVENESS := -e '/^liveness/,$$d'
+DIRTY_GROUP := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
+NEW_EPOCH := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' -e 's/^  GROUPS: true;/  GROUPS: false;/' \
+	-e 's/^  NEW_GROUP: false;/  NEW_GROUP: true;/'
 
 model:
 	@mkdir -p $(MODEL_DIR)
@@ -180,16 +183,33 @@ model:
 		-e 's/^  FILL_WAITS_FOR_BUFFER: false;/  FILL_WAITS_FOR_BUFFER: true;/',deadlock)
 	$(call model_fail,protocol_cap,hsb_protocol.m,-e 's/^  CORES: 3;/  CORES: 2;/' \
 		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/',deadlock)
-	$(call model_pass,maint,hsb_maint.m,-e '')
+	$(call model_pass,maint,hsb_maint.m,$(NO_LIVENESS))
+	$(call model_pass,maint_live,hsb_maint.m,-e 's/^  SNOOPS: 2;/  SNOOPS: 1;/')
 	$(call model_pass,maint_latency,hsb_maint.m,-e 's/^  SNOOPS: 2;/  SNOOPS: 0;/' \
 		-e 's/^  CHECK_SNOOP_BOUND: false;/  CHECK_SNOOP_BOUND: true;/' \
-		-e 's/^  GROUP_CHOICES: 3;/  GROUP_CHOICES: 1;/' -e 's/^  WALK: true;/  WALK: false;/' \
-		$(NO_LIVENESS))
+		-e 's/^  WALK: true;/  WALK: false;/' $(NO_LIVENESS))
 	$(call model_pass,maint_walk,hsb_maint.m,$(WALK_START))
+	$(call model_pass,maint_dirty_group,hsb_maint.m,$(DIRTY_GROUP))
+	$(call model_pass,maint_new_epoch,hsb_maint.m,$(NEW_EPOCH))
 	$(call model_fail,maint_walk_old,hsb_maint.m,$(WALK_START) \
 		-e 's/^  WALK_WAITS_IN_PIPELINE: false;/  WALK_WAITS_IN_PIPELINE: true;/',liveness property)
 	$(call model_fail,maint_slot,hsb_maint.m,$(NO_LIVENESS) \
 		-e 's/^  FILL_TAKES_TWO_SLOTS: true;/  FILL_TAKES_TWO_SLOTS: false;/',op acts on a stale tag)
+	$(call model_fail,maint_no_exception,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  EXCEPTION_FILL: true;/  EXCEPTION_FILL: false;/',ordered fill has no way)
+	$(call model_fail,maint_walk_takes_locked,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  WALK_PASSES_OVER: true;/  WALK_PASSES_OVER: false;/',walk evicts a locked or pinned line)
+	$(call model_fail,maint_no_pass_revisit,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  REVISIT_PASSED: true;/  REVISIT_PASSED: false;/',valid line in the disabled way after done)
+	$(call model_fail,maint_no_fill_revisit,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  REVISIT_FILLED: true;/  REVISIT_FILLED: false;/',valid line in the disabled way after done)
+	$(call model_fail,maint_early_done,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  DONE_WAITS_FOR_DRAIN: true;/  DONE_WAITS_FOR_DRAIN: false;/',valid line in the disabled way after done)
+	$(call model_fail,maint_upgrade_pin,hsb_maint.m,$(NO_LIVENESS) \
+		-e 's/^  UPGRADE_DATA_KEEPS_PIN: false;/  UPGRADE_DATA_KEEPS_PIN: true;/',fill takes the way being disabled)
+	$(call model_fail,maint_revisit_passes,hsb_maint.m,$(NEW_EPOCH) \
+		-e 's/^  REVISIT_PASSES_OVER: false;/  REVISIT_PASSES_OVER: true;/',liveness property)
+	@grep -H "rules fired" $(MODEL_DIR)/*.log
 
 # synthesis and timing, outside ci
 

@@ -6,9 +6,10 @@ const
   SNOOP_BOUND: 12;
   BUDGET: 1;
   SNOOPS: 2;
-  GROUP_CHOICES: 3;
+  GROUP_CHOICES: 1;
   WALK_WAY: WAYS-1;
   GROUPS: true;
+  NEW_GROUP: false;
   WALK: true;
   DIRTY_START: false;
 
@@ -16,6 +17,15 @@ const
   FILL_TAKES_TWO_SLOTS: true;
   PARK_SEES_UNLOCK: true;
   WALK_WAITS_IN_PIPELINE: false;
+  EXCEPTION_FILL: true;
+  EXCEPTION_NEEDS_OLD_EPOCH: true;
+  EXCEPTION_NEEDS_FULL_SET: true;
+  WALK_PASSES_OVER: true;
+  REVISIT_PASSED: true;
+  REVISIT_FILLED: true;
+  REVISIT_PASSES_OVER: false;
+  DONE_WAITS_FOR_DRAIN: true;
+  UPGRADE_DATA_KEEPS_PIN: false;
   CHECK_SNOOP_BOUND: false;
 
 type
@@ -27,8 +37,9 @@ type
   age_t: 0..SNOOP_BOUND+1;
   index_t: 0..2;
   buffer_t: 0..1;
-  core_in_t: 0..4+LINES;
-  input_t: 0..8+LINES;
+  core_in_t: 0..4+2*LINES;
+  input_t: 0..8+2*LINES;
+  length_t: 0..2;
 
   mesi_t: enum { ST_I, ST_S, ST_E, ST_M };
   presence_t: enum { PR_NONE, PR_SHARED, PR_OWNER };
@@ -36,12 +47,13 @@ type
   op_t: enum { OP_NONE, OP_SNOOP, OP_FILL, OP_LOCK, OP_WALK };
   result_t: enum { RS_NONE, RS_ANSWER, RS_ANSWER_DATA, RS_ANSWER_BUFFER, RS_PARK, RS_NACK,
                    RS_FILLED, RS_NOT_ALLOCATED, RS_LOCKED, RS_FAIL_S, RS_FAIL_I, RS_SQUASHED,
-                   RS_WALKED };
+                   RS_WALKED, RS_PASSED };
   mshr_state_t: enum { MS_IDLE, MS_SENT, MS_GRANTED, MS_ISSUED };
   request_t: enum { RQ_READ_SHARED, RQ_PREFETCH, RQ_READ_UNIQUE, RQ_UPGRADE };
   phase_t: enum { GP_IDLE, GP_PREPARE, GP_LOCK, GP_DRAIN, GP_ORDER, GP_WAIT, GP_WRITE, GP_UNLOCK };
   buffer_state_t: enum { WB_IDLE, WB_RESERVED, WB_FULL };
-  walk_t: enum { WK_IDLE, WK_PENDING, WK_ISSUED, WK_DONE };
+  walk_t: enum { WK_IDLE, WK_PENDING, WK_ISSUED, WK_WALKED };
+  change_t: enum { CH_NONE, CH_BUSY, CH_DONE };
 
   way_rec: record
     tag: line_t;
@@ -73,6 +85,7 @@ type
     result: result_t;
     victim_dirty: boolean;
     victim: line_t;
+    revisit: boolean;
   end;
 
   queue_rec: record
@@ -134,11 +147,15 @@ var
   snoops_left: 0..SNOOPS;
   phase: phase_t;
   group: array [0..1] of line_t;
+  length: length_t;
+  old_group: boolean;
   issue: index_t;
   held: index_t;
   pass: boolean;
   outstanding: index_t;
+  change: change_t;
   walk: walk_t;
+  revisit: boolean;
 
   presence: array [line_t] of presence_t;
   snooping: array [line_t] of boolean;
@@ -207,12 +224,33 @@ end;
 
 function way_enabled(w: way_t): boolean;
 begin
-  return walk = WK_IDLE | w != WALK_WAY;
+  return change = CH_NONE | w != WALK_WAY;
 end;
 
-function victim_ok(w: way_t; buffer_free: boolean): boolean;
+function drained(): boolean;
 begin
-  return way_enabled(w) & !ways[w].locked & !ways[w].pinned
+  return !old_group;
+end;
+
+function head_line(line: line_t): boolean;
+begin
+  return phase != GP_IDLE & (group[0] = line | (length = 2 & group[1] = line));
+end;
+
+-- the way being disabled, for a fill of an old-epoch group whose set is otherwise full
+function exception_fill(reserved_fill: boolean): boolean;
+var old: boolean;
+    full: boolean;
+begin
+  old := old_group & (reserved_fill | mshr.kind = RQ_PREFETCH);
+  full := forall w: way_t do w = WALK_WAY | ways[w].locked | ways[w].pinned end;
+  return EXCEPTION_FILL & change != CH_NONE
+       & (old | !EXCEPTION_NEEDS_OLD_EPOCH) & (full | !EXCEPTION_NEEDS_FULL_SET);
+end;
+
+function victim_ok(w: way_t; buffer_free: boolean; exception: boolean): boolean;
+begin
+  return (way_enabled(w) | exception) & !ways[w].locked & !ways[w].pinned
        & (ways[w].state != ST_M | buffer_free);
 end;
 
@@ -223,13 +261,27 @@ begin
        & buffers[0].state != WB_IDLE;
 end;
 
-function choose_victim(buffer_free: boolean): 0..WAYS;
+function revisit_due(): boolean;
 begin
-  for w: way_t do
-    if victim_ok(w, buffer_free) & ways[w].state = ST_I then return w; end;
+  return change = CH_BUSY & walk = WK_WALKED & revisit & drained();
+end;
+
+function walk_waiting(): boolean;
+begin
+  return walk = WK_PENDING | revisit_due();
+end;
+
+-- an exception fill without the full-set condition is tried in the way being disabled first
+function choose_victim(buffer_free: boolean; exception: boolean): 0..WAYS;
+begin
+  if exception & !EXCEPTION_NEEDS_FULL_SET & victim_ok(WALK_WAY, buffer_free, true) then
+    return WALK_WAY;
   end;
   for w: way_t do
-    if victim_ok(w, buffer_free) then return w; end;
+    if victim_ok(w, buffer_free, exception) & ways[w].state = ST_I then return w; end;
+  end;
+  for w: way_t do
+    if victim_ok(w, buffer_free, exception) then return w; end;
   end;
   return WAYS;
 end;
@@ -252,6 +304,7 @@ procedure decide(var op: op_rec);
 var hit: 0..WAYS;
     victim: 0..WAYS;
     b: buffer_t;
+    placed: boolean;
 begin
   -- invalidation leaves the tag RAM alone, so only valid ways are compared
   for w: way_t do
@@ -301,9 +354,25 @@ begin
     end;
 
   case OP_WALK:
-    assert !ways[WALK_WAY].locked & !ways[WALK_WAY].pinned "walk meets a locked or pinned way";
     op.way := WALK_WAY;
     op.victim_dirty := false;
+    if !op.revisit then
+      walk := WK_WALKED;
+    end;
+
+    -- pass over a held line, and revisit the set after the drain
+    if ways[WALK_WAY].state != ST_I & WALK_PASSES_OVER & (!op.revisit | REVISIT_PASSES_OVER)
+       & (ways[WALK_WAY].locked | ways[WALK_WAY].pinned | head_line(ways[WALK_WAY].tag)) then
+      if REVISIT_PASSED then
+        revisit := true;
+      end;
+      op.result := RS_PASSED;
+      return;
+    end;
+
+    if ways[WALK_WAY].state != ST_I then
+      assert !ways[WALK_WAY].locked & !ways[WALK_WAY].pinned "walk evicts a locked or pinned line";
+    end;
     if ways[WALK_WAY].state = ST_M then
       assert buffers[0].state = WB_IDLE | (op.has_buffer & buffers[0].state = WB_RESERVED)
         "walk step has no write-back buffer";
@@ -324,6 +393,8 @@ begin
       b := 0;
     end;
     op.victim_dirty := false;
+    placed := true;
+    victim := WAYS;
     if op.reserved & reserved.kind = RQ_UPGRADE then
       op.way := reserved.way;
       assert ways[op.way].pinned "upgrade way not pinned";
@@ -331,17 +402,26 @@ begin
         if !holds(op.way, op.line) | ways[op.way].state != ST_S then
           error "dataless grant without the shared copy";
         end;
+        placed := false;
       elsif ways[op.way].state != ST_I then
         error "upgrade data grant while the shared copy is held";
       end;
       ways[op.way].pinned := false;
       victim := op.way;
+
+      -- a data grant whose pinned way is being disabled is placed as a ReadUnique fill
+      if !op.dataless & !UPGRADE_DATA_KEEPS_PIN & change != CH_NONE & op.way = WALK_WAY
+         & !exception_fill(true) then
+        victim := WAYS;
+      end;
     elsif hit != WAYS then
       assert !op.reserved & mshr.kind = RQ_PREFETCH & ways[hit].state = ST_S
         "fill for a line already held";
       victim := hit;
-    else
-      victim := choose_victim(op.has_buffer);
+      placed := false;
+    end;
+    if placed & victim = WAYS then
+      victim := choose_victim(op.has_buffer, exception_fill(op.reserved));
       if victim != WAYS & ways[victim].state != ST_I then
         assert !ways[victim].locked "locked line evicted";
         if ways[victim].state = ST_M then
@@ -358,6 +438,12 @@ begin
       assert !op.reserved "ordered fill has no way";
       op.result := RS_NOT_ALLOCATED;
     else
+      if placed & victim = WALK_WAY & change != CH_NONE then
+        assert exception_fill(op.reserved) "fill takes the way being disabled";
+        if walk = WK_WALKED & REVISIT_FILLED & old_group then
+          revisit := true;
+        end;
+      end;
       op.way := victim;
       ways[victim].tag := op.line;
       ways[victim].state := op.grant;
@@ -484,7 +570,7 @@ begin
       undefine reserved;
       reserved.state := MS_IDLE;
       held := held + 1;
-      if held = 2 then
+      if held = length then
         phase := GP_WRITE;
       else
         phase := GP_LOCK;
@@ -509,7 +595,7 @@ begin
           error "lock merges stale data";
         end;
         held := held + 1;
-        if held = 2 then
+        if held = length then
           phase := GP_WRITE;
         end;
       else
@@ -539,7 +625,6 @@ begin
     elsif op.has_buffer then
       buffers[0].state := WB_IDLE;
     end;
-    walk := WK_DONE;
   else
   end;
 end;
@@ -583,11 +668,15 @@ begin
   snoops_left := SNOOPS;
   phase := GP_IDLE;
   undefine group;
+  length := 0;
+  old_group := false;
   undefine issue;
   undefine held;
   pass := false;
   outstanding := 0;
+  change := CH_NONE;
   walk := WK_IDLE;
+  revisit := false;
   for l: line_t do
     presence[l] := PR_NONE;
     snooping[l] := false;
@@ -621,7 +710,7 @@ end;
 function input_useful(home_in: 0..4; core_in: core_in_t): boolean;
 var idle: boolean;
 begin
-  idle := (phase = GP_IDLE | phase = GP_UNLOCK) & walk != WK_PENDING & walk != WK_ISSUED;
+  idle := phase = GP_IDLE | phase = GP_UNLOCK;
   switch home_in
   case 1, 2:
     if mshr.state != MS_SENT then return false; end;
@@ -634,13 +723,14 @@ begin
   if core_in = 0 then
     return true;
   elsif core_in <= 3 then
-    return phase = GP_PREPARE
-         | (GROUPS & core_in <= GROUP_CHOICES & idle & budget > 0 & walk = WK_IDLE);
+    return (phase = GP_PREPARE & core_in <= length)
+         | (GROUPS & core_in <= GROUP_CHOICES & idle & budget > 0 & change = CH_NONE);
   elsif core_in < 4 + LINES then
-    return (phase = GP_IDLE | phase = GP_UNLOCK) & budget > 0
-         & (mshr.state = MS_IDLE | mshr.state = MS_ISSUED);
+    return idle & budget > 0 & (mshr.state = MS_IDLE | mshr.state = MS_ISSUED);
+  elsif core_in = 4 + LINES then
+    return WALK & change = CH_NONE;
   else
-    return WALK & walk = WK_IDLE & (phase = GP_IDLE | phase = GP_UNLOCK);
+    return NEW_GROUP & idle & budget > 0 & change != CH_NONE;
   end;
 end;
 
@@ -712,7 +802,7 @@ ruleset input: input_t do
         -- an ordinary fill never waits for a buffer, and the walk has first claim
         next0.kind := OP_FILL;
         next0.reserved := false;
-        next0.has_buffer := buffers[0].state = WB_IDLE & walk != WK_PENDING;
+        next0.has_buffer := buffers[0].state = WB_IDLE & !walk_waiting();
         if next0.has_buffer then
           buffers[0].state := WB_RESERVED;
         end;
@@ -721,14 +811,20 @@ ruleset input: input_t do
         next0.dataless := false;
         mshr.state := MS_ISSUED;
         entered_fill := true;
-      elsif walk = WK_PENDING & (WALK_WAITS_IN_PIPELINE | buffers[0].state = WB_IDLE) then
+      elsif walk_waiting() & (WALK_WAITS_IN_PIPELINE | buffers[0].state = WB_IDLE) then
         next0.kind := OP_WALK;
         next0.has_buffer := buffers[0].state = WB_IDLE;
         if next0.has_buffer then
           buffers[0].state := WB_RESERVED;
         end;
-        walk := WK_ISSUED;
-      elsif phase = GP_LOCK & issue < 2 then
+        if walk = WK_PENDING then
+          next0.revisit := false;
+          walk := WK_ISSUED;
+        else
+          next0.revisit := true;
+          revisit := false;
+        end;
+      elsif phase = GP_LOCK & issue < length then
         next0.kind := OP_LOCK;
         next0.line := group[issue];
         next0.index := issue;
@@ -796,12 +892,14 @@ ruleset input: input_t do
       end;
       phase := GP_IDLE;
       undefine group;
+      length := 0;
+      old_group := false;
       undefine issue;
       undefine held;
     elsif phase = GP_WRITE then
       for i: 0..1 do
         for w: way_t do
-          if holds(w, group[i]) then
+          if i < length & holds(w, group[i]) then
             assert ways[w].locked "bulk write to an unlocked line";
             ways[w].state := ST_M;
             version[group[i]] := !version[group[i]];
@@ -884,17 +982,39 @@ ruleset input: input_t do
     else
     end;
 
-    -- group sequencer, load misses and the walk request
+    -- change done
+    if change = CH_BUSY & walk = WK_WALKED & !revisit & (drained() | !DONE_WAITS_FOR_DRAIN)
+       & m1.kind != OP_WALK & m2.kind != OP_WALK then
+      change := CH_DONE;
+    end;
+
+    -- a change write makes the group in flight an old-epoch one
+    if WALK & core_in = 4 + LINES & change = CH_NONE then
+      change := CH_BUSY;
+      walk := WK_PENDING;
+      old_group := phase != GP_IDLE;
+    end;
+
+    -- group sequencer and load misses
     switch phase
     case GP_IDLE:
-      if GROUPS & core_in > 0 & core_in <= GROUP_CHOICES & budget > 0 & walk = WK_IDLE then
+      if GROUPS & core_in > 0 & core_in <= GROUP_CHOICES & budget > 0 & change = CH_NONE then
         budget := budget - 1;
         phase := GP_PREPARE;
+        length := 2;
         switch core_in
           case 1: group[0] := 0; group[1] := 1;
           case 2: group[0] := 0; group[1] := 2;
           else group[0] := 1; group[1] := 2;
         end;
+        issue := 0;
+        held := 0;
+      elsif NEW_GROUP & core_in > 4 + LINES & budget > 0 & change != CH_NONE then
+        -- one line, because the new modulus gives every line of the set one rank
+        budget := budget - 1;
+        phase := GP_PREPARE;
+        length := 1;
+        group[0] := core_in - 5 - LINES;
         issue := 0;
         held := 0;
       elsif core_in > 3 & core_in < 4 + LINES & budget > 0 & mshr.state = MS_IDLE then
@@ -905,17 +1025,15 @@ ruleset input: input_t do
           mshr.kind := RQ_READ_SHARED;
           mshr.line := line;
         end;
-      elsif WALK & core_in = 4 + LINES & walk = WK_IDLE then
-        walk := WK_PENDING;
       end;
     case GP_PREPARE:
-      if core_in > 0 & core_in < 3 & mshr.state = MS_IDLE
+      if core_in > 0 & core_in <= length & mshr.state = MS_IDLE
          & !owned(group[core_in - 1]) & !busy_line(group[core_in - 1]) then
         mshr.state := MS_SENT;
         mshr.kind := RQ_PREFETCH;
         mshr.line := group[core_in - 1];
-      elsif park_empty() & core_in = 0
-            & !busy_line(group[0]) & !busy_line(group[1]) then
+      elsif park_empty() & core_in = 0 & (old_group | change != CH_BUSY)
+            & !busy_line(group[0]) & (length = 1 | !busy_line(group[1])) then
         phase := GP_LOCK;
       end;
     case GP_DRAIN:
@@ -959,6 +1077,14 @@ invariant "a parked snoop waits only for a lock"
 invariant "no snoop waits past the bound"
   CHECK_SNOOP_BOUND & tracking -> tracked_age <= SNOOP_BOUND;
 
-liveness "every group finishes and every snoop is answered"
-  phase = GP_IDLE & queued = 0 & park_empty() & walk != WK_PENDING & walk != WK_ISSUED
+-- reconfiguration
+
+invariant "valid line in the disabled way after done"
+  change = CH_DONE -> ways[WALK_WAY].state = ST_I;
+
+invariant "new-epoch lock before done"
+  change = CH_BUSY & !old_group -> phase = GP_IDLE | phase = GP_PREPARE;
+
+liveness "every group finishes, every snoop is answered and the change is done"
+  phase = GP_IDLE & queued = 0 & park_empty() & change != CH_BUSY
   & m1.kind = OP_NONE & m2.kind = OP_NONE;
