@@ -209,7 +209,7 @@ model:
 		-e 's/^  UPGRADE_DATA_KEEPS_PIN: false;/  UPGRADE_DATA_KEEPS_PIN: true;/',fill takes the way being disabled)
 	$(call model_fail,maint_revisit_passes,hsb_maint.m,$(NEW_EPOCH) \
 		-e 's/^  REVISIT_PASSES_OVER: false;/  REVISIT_PASSES_OVER: true;/',liveness property)
-	@grep -H "rules fired" $(MODEL_DIR)/*.log
+	@grep -H "states, [0-9]* rules fired" $(MODEL_DIR)/*.log
 
 # synthesis and timing, outside ci
 

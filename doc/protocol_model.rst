@@ -18,9 +18,13 @@ configuration of each model. Each checker is generated with
 ``--threads 2 --pack-state off --deadlock-detection stuck`` and compiled with
 ``cc -O2 -mcx16``. A counterexample run passes when the checker exits non-zero
 with the expected message, so ``make model`` fails if a rule that the design
-depends on stops mattering. Every configuration is sized to finish within five
-minutes on the project's build host, and the whole target took 715 s in the
-run reported below.
+depends on stops mattering. At the end the target lists the states and the
+search time of every configuration. Each configuration is sized to finish
+within five minutes on an idle build host. In the run reported below the
+shared host ran with a load average of 15 to 36 on eight cores, the whole
+target took 2,060 s, and the main configuration of the message model took
+673 s, over the limit (it took 177 s in an earlier run at a load average of
+about 11).
 
 Every rule that the design rejected stays in the model as a switch whose
 default is the rule that the design uses. ``make model`` runs the rejected
@@ -62,6 +66,51 @@ rule only in the counterexample configurations.
      - ``PARK_SEES_UNLOCK``
      - true: a snoop parked in the cycle of the unlock is ready at once
      - false: it waits for the next unlock
+   * - pipeline
+     - ``EXCEPTION_FILL``
+     - true: a fill of an old-epoch group may take the way being disabled
+       under the conditions below
+     - false: no fill takes that way after the write
+   * - pipeline
+     - ``EXCEPTION_NEEDS_OLD_EPOCH``
+     - true: only a fill for a line of an old-epoch group (its ordered
+       request or its prefetch) may take the way
+     - false: any fill may take it under the other condition
+   * - pipeline
+     - ``EXCEPTION_NEEDS_FULL_SET``
+     - true: only when every other enabled way of the set is locked or
+       pinned
+     - false: whenever the way can be chosen, and the way is then tried
+       first
+   * - pipeline
+     - ``WALK_PASSES_OVER``
+     - true: a walk step passes over a locked or pinned line and a line of
+       the head group
+     - false: it invalidates or writes back every valid line
+   * - pipeline
+     - ``REVISIT_PASSED``
+     - true: a set that the walk passed over is revisited after the drain
+     - false: it is not revisited
+   * - pipeline
+     - ``REVISIT_FILLED``
+     - true: a set whose way being disabled takes an old-epoch fill after
+       the walk's first step in that set is revisited after the drain
+     - false: it is not revisited
+   * - pipeline
+     - ``REVISIT_PASSES_OVER``
+     - false: a revisit step invalidates or writes back whatever it finds
+     - true: a revisit step passes over a head-group line as a first step
+       does
+   * - pipeline
+     - ``DONE_WAITS_FOR_DRAIN``
+     - true: done needs the drain of the old epoch as well as the walk and
+       its revisits
+     - false: done needs only the walk and the revisits that are pending
+   * - pipeline
+     - ``UPGRADE_DATA_KEEPS_PIN``
+     - false: an Upgrade answered with data whose pinned way is being
+       disabled is placed as a ReadUnique fill
+     - true: it is installed in the pinned way in every case
 
 Message model
 -------------
@@ -191,9 +240,9 @@ Results
 ~~~~~~~
 
 The figures are from one ``make model`` run on the project's shared build
-host (eight cores, load average about 11 from other jobs), so the times are
-upper bounds. With two checker threads the number of states explored before
-a counterexample varies from run to run. The trace length does not.
+host (see above), so the times are upper bounds. With two checker threads the
+number of states explored before a counterexample and the length of its trace
+vary from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -206,28 +255,28 @@ a counterexample varies from run to run. The trace length does not.
    * - main
      - none
      - 2,358,398
-     - 177 s
+     - 673 s
      - no error
    * - race
      - none
      - 60,299
-     - 2 s
+     - 11 s
      - no error
    * - dirty start
      - none
      - 2,337,899
-     - 125 s
+     - 234 s
      - no error
    * - dirty start, old fill rule
      - ``FILL_WAITS_FOR_BUFFER: true``
-     - 1,084,955
-     - 58 s
-     - deadlock after 16 steps (test case P3)
+     - 674,809
+     - 51 s
+     - deadlock after 20 steps (test case P3)
    * - wrong cap
      - ``CAP_COUNTS_FILTER_WAYS: true``
-     - 18,895
+     - 19,659
      - 1 s
-     - deadlock after 26 steps (test case P1)
+     - deadlock after 18 steps (test case P1)
 
 Further runs were made by hand and are not part of ``make model``. The race
 configuration with two operations per block found the Upgrade race of test
@@ -263,16 +312,42 @@ The tables are the two ways with tag, state, lock and pin, the data rows with
 the line and version they hold, the snoop input queue (3 entries), the parking
 buffer (2 slots with a ready bit), the ordinary and reserved MSHR, the
 ordinary and reserved write-back buffers, the lock squash flop with its pass
-value, the sequencer's group, issue pointer, lock count and pass bit, and the
-walk state. Snoop acceptance follows the three-in-four-cycles rule. The home
-side records the block's presence per line, sends at most one snoop per line,
-none between a grant and its CompAck, no grant while its own snoop to the line
-is open, and no go-ahead while it has a snoop open to the line.
+value, the sequencer's group with its length, issue pointer, lock count,
+pass bit and epoch, and the change, walk and revisit state. Snoop acceptance
+follows the three-in-four-cycles rule. The home side records the block's
+presence per line, sends at most one snoop per line, none between a grant and
+its CompAck, no grant while its own snoop to the line is open, and no
+go-ahead while it has a snoop open to the line.
 
-A walk disables way 1 of the one set. It starts only with no group in flight,
-and no group starts after it, because with one way left a two-line group of
-one set has no legal rank order. While it runs, fills and replacement no
-longer choose way 1, and load misses and snoops go on.
+Reconfiguration
+~~~~~~~~~~~~~~~
+
+A change disables way 1 of the one set. The change write can arrive in any
+cycle, and a group that is in flight in that cycle, in any phase from its
+prefetches to its unlock, is an old-epoch group. No two-line group starts
+after the write, because the new modulus gives every line of a one-way set
+the same rank. In the new-epoch configuration a one-line group can start
+after the write. It prefetches as usual, and its lock phase waits until the
+change is done. Snoops and load misses go on throughout.
+
+From the write on, fills and replacement skip way 1. A fill may still take
+way 1 when it belongs to an old-epoch group (the group's ordered request, or
+a prefetch for one of its lines) and way 0 is locked or pinned. This is the
+exception fill. An ordered Upgrade that is answered with data, because a
+snoop took its shared copy, is installed like a ReadUnique fill when its
+pinned way is way 1. It takes way 0 unless the exception holds.
+
+The walk's first step is requested in the cycle after the write. It enters
+the pipeline only with the ordinary write-back buffer reserved, and while it
+waits, an ordinary fill does not take that buffer. In M1 the step passes over
+a line that is locked or pinned or belongs to the head group, and marks the
+set for a revisit. Otherwise it invalidates the line, or moves it into the
+buffer when it is dirty, as before. A fill that places an old-epoch line in
+way 1 after the first step has passed M1 also marks the set. Once no old-epoch
+group is left (the drain), a marked set is revisited by one more step, with
+the same buffer rule. A revisit step never passes over a line. The change is
+done when the old epoch has drained, the first step has finished, and no
+revisit is marked or in the pipeline.
 
 .. list-table:: Configurations of the pipeline model
    :header-rows: 1
@@ -283,21 +358,44 @@ longer choose way 1, and load misses and snoops go on.
      - start
      - checks
    * - main
-     - 1 (a group of lines 0 and 1, 0 and 2, or 1 and 2, or a load miss),
-       then one walk
+     - 1 (the group of lines 0 and 1, or a load miss), and one change at
+       any cycle
      - 2 a run
+     - empty
+     - safety, no snoop answer limit
+   * - main, liveness
+     - as main
+     - 1 a run
      - empty
      - safety and liveness, no snoop answer limit
    * - latency
-     - 1 (the group of lines 0 and 1, or a load miss), no walk
+     - 1 (the group of lines 0 and 1, or a load miss), no change
      - no limit
      - empty
      - safety and the 12-cycle answer limit, no liveness
    * - walk
-     - 1 load miss, one walk
+     - 1 load miss, and one change at any cycle
      - 2 a run
      - both ways hold dirty lines (0 and 1)
      - safety and liveness, no snoop answer limit
+   * - dirty group
+     - as main
+     - 2 a run
+     - both ways hold dirty lines (0 and 1)
+     - safety and liveness, no snoop answer limit
+   * - new epoch
+     - 1 (a load miss, or a one-line group of any line after the change),
+       and one change at any cycle
+     - 2 a run
+     - both ways hold dirty lines (0 and 1)
+     - safety and liveness, no snoop answer limit
+
+With an empty start and one operation, the three two-line groups differ only
+in their line numbers, so the configurations keep the group of lines 0 and 1.
+The main configuration with all three groups passed by hand with 345,645
+states in 373 s. The liveness pass of rumur runs on one thread after the
+search, and for the main configuration with two snoops the whole run took
+532 s by hand, so liveness is checked with one snoop there.
 
 The answer limit needs one age counter in the state. Only one snoop at a time
 carries it, and the checker may give it to any snoop that it accepts, so the
@@ -327,8 +425,13 @@ Properties
        no two stages use the data banks in one cycle
    * - locked line
      - never chosen as a victim, never downgraded or answered (a prefetch
-       snoop is Nacked, the others are parked); the walk never meets a locked
-       or pinned way
+       snoop is Nacked, the others are parked); a walk step never
+       invalidates a locked or pinned line
+   * - disabled way
+     - no valid line in way 1 once the change is done, checked in every
+       later state as well; a fill places a line in way 1 after the write
+       only as an exception fill; no new-epoch group leaves its prefetch
+       phase before done
    * - parking
      - no overflow; a parked snoop that is not ready to replay always has its
        line locked or is in the pipeline as a replay
@@ -336,15 +439,16 @@ Properties
      - a new snoop is answered (or parked, or Nacked) within 12 cycles of its
        acceptance (latency configuration)
    * - deadlock freedom
-     - from every state the model can reach the state with no group, no walk
-       in progress, an empty pipeline, no queued snoop and no parked snoop
-       (rumur liveness)
+     - from every state the model can reach the state with no group, no
+       change in progress, an empty pipeline, no queued snoop and no parked
+       snoop (rumur liveness). This also shows that the walk never keeps a
+       group from taking its locks forever
 
 Results
 ~~~~~~~
 
 The figures are from the same ``make model`` run as those of the message
-model.
+model. A step of a pipeline trace is one clock cycle.
 
 .. list-table::
    :header-rows: 1
@@ -355,37 +459,93 @@ model.
      - time
      - outcome
    * - main
+     - none, no liveness
+     - 126,485
+     - 36 s
+     - no error
+   * - main, liveness
      - none
-     - 123,582
-     - 46 s
+     - 15,474
+     - 14 s
      - no error, liveness holds
    * - latency
      - none
-     - 630,067
-     - 79 s
+     - 604,539
+     - 198 s
      - no error
    * - walk
      - none
      - 24,050
-     - 8 s
+     - 15 s
+     - no error, liveness holds
+   * - dirty group
+     - none
+     - 45,637
+     - 36 s
+     - no error, liveness holds
+   * - new epoch
+     - none
+     - 60,970
+     - 47 s
      - no error, liveness holds
    * - walk, old rule
      - ``WALK_WAITS_IN_PIPELINE: true``
      - 27,366
-     - 10 s
+     - 18 s
      - liveness violated in a state 8 cycles from the start, from which
        the empty state cannot be reached (test case M5)
    * - no empty slot after a fill
      - ``FILL_TAKES_TWO_SLOTS: false``, no liveness
-     - 6,994
-     - under 1 s
+     - 7,799
+     - 1 s
      - "op acts on a stale tag" after 6 cycles (test case M1)
+   * - no exception fill
+     - ``EXCEPTION_FILL: false``, no liveness
+     - 26,033
+     - 7 s
+     - "ordered fill has no way" after 15 cycles (test case M6)
+   * - walk acts on held lines
+     - ``WALK_PASSES_OVER: false``, no liveness
+     - 22,054
+     - 6 s
+     - "walk evicts a locked or pinned line" after 14 cycles (test case M7)
+   * - no revisit after a pass-over
+     - ``REVISIT_PASSED: false``, no liveness
+     - 24,654
+     - 7 s
+     - "valid line in the disabled way after done" after 16 cycles (test
+       case M8)
+   * - no revisit after a fill behind the walk
+     - ``REVISIT_FILLED: false``, no liveness
+     - 28,240
+     - 7 s
+     - "valid line in the disabled way after done" after 17 cycles (test
+       case M9)
+   * - done before the drain
+     - ``DONE_WAITS_FOR_DRAIN: false``, no liveness
+     - 26,347
+     - 7 s
+     - "valid line in the disabled way after done" after 15 cycles (test
+       case M10)
+   * - Upgrade data kept in the pinned way
+     - ``UPGRADE_DATA_KEEPS_PIN: true``, no liveness
+     - 103,177
+     - 30 s
+     - "fill takes the way being disabled" after 23 cycles (test case M11)
+   * - revisit passes over
+     - ``REVISIT_PASSES_OVER: true``, new epoch
+     - 60,967
+     - 45 s
+     - liveness violated in a state 3 cycles from the start (test case
+       M12)
 
-The latency configuration with the walk allowed passed by hand with
-1,048,658 states in 354 s, over the budget, so ``make model`` runs it without
-the walk. With the walk-old switch and the answer limit checked, the trace of
-M5 stops earlier as a late snoop answer. ``PARK_SEES_UNLOCK: false`` is not
-run by ``make model``, and its case M2 comes from analysis.
+The latency
+configuration with the change allowed ran by hand for 15 minutes without an
+error and was stopped after about 1.2 million states, so the answer limit is
+checked without the change. With the walk-old switch and the answer limit
+checked, the trace of M5 stops earlier as a late snoop answer.
+``PARK_SEES_UNLOCK: false`` is not run by ``make model``, and its case M2
+comes from analysis.
 
 Rules decided in the models
 ---------------------------
@@ -457,6 +617,48 @@ specification or the microarchitecture are marked new.
    does not take the free buffer. A walk step that waits inside the pipeline
    for a buffer blocks the snoop whose answer frees that buffer (test case
    M5).
+#. New: the way being disabled needs the exception fill. Without it, an
+   old-epoch group that holds as many lines of one set as the old enabled
+   ways locks all but one of them in the other ways and then has no way for
+   the ordered fill of the last one (test case M6).
+#. New: a fill belongs to the epoch of the group it was issued for, whatever
+   the head group is when the fill reaches M1. Load fills and fills for
+   new-epoch groups never take the exception.
+#. New: an ordered Upgrade that is answered with data (a snoop took its
+   shared copy) and whose pinned way is the way being disabled is placed as
+   a ReadUnique fill would be, with the reserved buffer for a dirty victim,
+   and its pin is dropped. It takes the way being disabled only when the
+   exception holds. Installing it in the pinned way loses no data, because
+   the set is revisited, but it places a line there while another enabled
+   way is free, which the exception rule and its assertion forbid (test
+   case M11).
+#. The walk passes over a line that is locked or pinned or belongs to the
+   head group. A step that acts on a locked line evicts it (test case M7),
+   and a set that is passed over and not revisited keeps a valid line after
+   done (test case M8).
+#. A set whose way being disabled takes an old-epoch fill after the walk's
+   step for that set is revisited. Because nothing enters M0 while a fill is
+   in M1, the test can be made in the fill's M1 against the set's pending
+   bit, which clears when the step enters. Without the revisit the line
+   stays after done (test case M9). A fill in M1 in the cycle in which the walk
+   drops its set without a step (because the set's line in the way reads
+   invalid) must mark the revisit too, because the drop reads the state
+   before the fill's line shows. This last point comes from analysis, since
+   the model has one set and no drop.
+#. Done waits for the drain of the old epoch, even when the walk and every
+   marked revisit have finished. Otherwise an exception fill after done
+   leaves a valid line in the disabled way (test case M10).
+#. New: a revisit step never passes over a line. It runs only after the
+   drain, so no old-epoch lock or pin is left, and the only lines it could
+   pass over belong to a new-epoch head group, whose lock phase waits for
+   done. Passing over such a line again and again never ends (test case
+   M12).
+#. The all-locked-or-pinned condition of the exception is not needed for the
+   properties above. With any old-epoch fill allowed to take the way, and
+   the way tried first, the main configuration passed by hand with 137,665
+   states. The condition keeps lines out of the way, so fewer sets are
+   revisited, and it is what the assertion of the interface specification
+   checks.
 
 What the models leave out
 -------------------------
@@ -482,14 +684,31 @@ The pipeline model leaves out the AMO, probe operations (the sequencer reads
 the state directly when it decides to prefetch), the load ports and their
 bank arbitration, the bulk write's bank arbitration (the two lines are written
 in one cycle), the outbound data queue and its threshold, the per-beat data
-transfer, more than one MSHR of each kind, more than one ordinary write-back
-buffer, and groups after a walk. The liveness runs allow two snoops a run, so
-a deadlock that needs three snoops in flight at once would be missed there.
-The latency run allows unlimited snoops and checks the parking and overflow
-rules with them, but not progress, and it has one group choice and no walk,
-so the answer limit during a walk is checked only by the hand run above. A home input and a core-side input never
-arrive in the same cycle, which drops only coincidences between two outside
-events, each of which can still arrive one cycle apart.
+transfer, more than one MSHR of each kind, and more than one ordinary
+write-back buffer, so the walk's share of the buffers (all but two) is not
+checked.
+
+For reconfiguration it has one set, so the walk's order over the sets is not
+modelled and "behind the walk" is a matter of timing in that set only. It has
+one group at a time, so the pass-over of a line of the sequencer's next group,
+and fills for a next group, are not checked, and it has no prefetch issued
+again after a failed lock, so the exception fill is reached only by ordered
+fills. There is one change per run with one epoch change, so back-to-back
+changes, the limit of two live epochs and the epoch tag are not checked, and
+neither are the change-time budget or the STATUS fields. With one operation a run,
+a load miss never overlaps a group. A load fill that takes the way being
+disabled while an old-epoch group holds way 0 locked (the rule without its
+old-epoch condition) needs a second operation, and that run passed 820,000
+states without an error or the end of the search in the seven minutes it was
+given.
+
+The liveness runs allow at most two snoops a run, and the main liveness run
+one, so a deadlock that needs three snoops in flight at once would be missed
+there. The latency run allows unlimited snoops and checks the parking and overflow
+rules with them, but not progress, and it has no change, so the answer limit
+during a walk is not checked (see the results). A home input and a core-side
+input never arrive in the same cycle, which drops only coincidences between
+two outside events, each of which can still arrive one cycle apart.
 
 Test cases from the counterexamples
 -----------------------------------
@@ -607,3 +826,59 @@ modelling but not reached by a model run within the time limit.
        a buffer is free. Both snoops are answered within 12 cycles, A with
        SnpRespData I from the buffer, the write-back of A arrives cancelled,
        then the walk writes back B and the change reports done.
+   * - M6
+     - model
+     - Large build, RANK_CAP 1024, all ways enabled. A hart commits stores to
+       eight lines of one L1 set (line addresses 128 apart), which form one
+       group. Seven of them are owned and the eighth is not held, so its
+       lock fails and its ReadUnique is sent. Firmware disables way 7 with
+       one WAY_ENABLE write before the home sends the grant.
+     - The grant installs the eighth line locked in way 7, the group
+       completes, the set is revisited after DRAINED, and at done way 7
+       holds no valid line. Other harts then read the group's values.
+   * - M7
+     - model
+     - A group holds line X locked in way 7 and waits for the ordered grant
+       of a higher-ranked line, which the home holds back. Firmware disables
+       way 7.
+     - The walk passes over X. X is not evicted, downgraded or supplied
+       while locked, the group completes, the revisit writes X back after
+       DRAINED, and way 7 is empty at done.
+   * - M8
+     - model
+     - Line X of the head group is prefetched into way 7 and not yet
+       locked when firmware disables way 7, and the walk reaches X's set
+       before the group's lock op on X.
+     - The walk passes over X, the lock op locks X in way 7, the revisit
+       writes X back after DRAINED, and way 7 is empty at done.
+   * - M9
+     - model
+     - As M6, but the home holds the eighth line's grant until the walk has
+       visited the set (WALKED may still be low).
+     - The grant installs the line in way 7 behind the walk, the set is
+       revisited after DRAINED, and way 7 is empty at done.
+   * - M10
+     - model
+     - As M9, with every other line of way 7 invalid, so that WALKED rises
+       while the eighth line's grant is still held.
+     - Done is not set before DRAINED. It follows the revisit of the set,
+       and way 7 is empty at done.
+   * - M11
+     - model
+     - A group {X, Y}, X of lower rank and held in S in way 7, Y owned in
+       another way, and a free or clean way among ways 0 to 6 of X's set.
+       Firmware disables way 7. The lock op on X fails and pins way 7, and
+       the Upgrade is sent. The home snoops X with SnpUnique for another
+       hart's store and then answers the Upgrade with data.
+     - X is installed locked in one of ways 0 to 6, never in way 7, and the
+       group completes. The assertion on fills into the disabled way does
+       not fire.
+   * - M12
+     - model
+     - Way 7 of set S holds dirty line Z. Firmware disables way 7 with an
+       empty SB, and the hart then stores to Z and fences, so the first
+       new-epoch group holds Z and is the head group when the walk reaches
+       S.
+     - The walk writes Z back on its first pass or on the revisit, done
+       follows, and the group then locks Z in another way after its ordered
+       fill.
