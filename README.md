@@ -304,7 +304,13 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   during its clean tail, so more fills complete without allocating then.
 - The protocol models stay far below full size (two-way single-set caches,
   two-line groups, two ranks), and a group together with a load miss on one
-  block is checked only by a hand run that did not finish.
+  block is checked only by a hand run that did not finish. The pipeline
+  model checks the walk that overlaps the drain with one set and one group
+  at a time, so the pass-over of next-group lines and the walk's share of
+  the write-back buffers are not checked, and it checks the 12-cycle snoop
+  answer only without a change. In the last `make model` run the main
+  configuration of the message model took 673 s on the loaded build host,
+  over the five minutes that a model run may take.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
   is repeated between the top-level test files.
 - The TSO checker leaves out of the coherence order a store that became
