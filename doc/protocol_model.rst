@@ -539,10 +539,15 @@ model. A step of a pipeline trace is one clock cycle.
      - liveness violated in a state 3 cycles from the start (test case
        M12)
 
-The latency
-configuration with the change allowed ran by hand for 15 minutes without an
-error and was stopped after about 1.2 million states, so the answer limit is
-checked without the change. With the walk-old switch and the answer limit
+The answer limit with the change allowed was checked by hand, outside the
+time limit. With the walk configuration's start and operations (a load miss,
+both ways dirty) and unlimited snoops it passed with 653,926 states in 469 s,
+so walk steps and their write-backs keep every snoop answer within 12 cycles
+there. With the group as well (dirty start) the run was stopped after 10
+minutes and over 800,000 states without an error, and from an empty start
+after 15 minutes and about 1.2 million states without an error. The answer
+limit during a change with a group in flight is therefore not checked to the
+end. With the walk-old switch and the answer limit
 checked, the trace of M5 stops earlier as a late snoop answer.
 ``PARK_SEES_UNLOCK: false`` is not run by ``make model``, and its case M2
 comes from analysis.
@@ -706,7 +711,7 @@ The liveness runs allow at most two snoops a run, and the main liveness run
 one, so a deadlock that needs three snoops in flight at once would be missed
 there. The latency run allows unlimited snoops and checks the parking and overflow
 rules with them, but not progress, and it has no change, so the answer limit
-during a walk is not checked (see the results). A home input and a core-side
+during a walk is checked only by the hand runs in the results. A home input and a core-side
 input never arrive in the same cycle, which drops only coincidences between
 two outside events, each of which can still arrive one cycle apart.
 

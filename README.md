@@ -307,8 +307,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   block is checked only by a hand run that did not finish. The pipeline
   model checks the walk that overlaps the drain with one set and one group
   at a time, so the pass-over of next-group lines and the walk's share of
-  the write-back buffers are not checked, and it checks the 12-cycle snoop
-  answer only without a change. In the last `make model` run the main
+  the write-back buffers are not checked. The 12-cycle snoop answer during a
+  change is checked only by hand runs, and to the end only with no group in
+  flight. In the last `make model` run the main
   configuration of the message model took 673 s on the loaded build host,
   over the five minutes that a model run may take.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
