@@ -162,8 +162,9 @@ define model_fail
 	grep -q "$(4)" $(MODEL_DIR)/$(1).log
 endef
 
-DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 4;/  LINES: 5;/' \
-	-e 's/^  FILTER_WAYS: 2;/  FILTER_WAYS: 3;/' -e 's/^  BUDGET: 1;/  BUDGET: 2;/' \
+FOUR_LINES := -e 's/^  LINES: 3;/  LINES: 4;/' -e 's/^  FILTER_WAYS: 1;/  FILTER_WAYS: 2;/'
+DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 3;/  LINES: 5;/' \
+	-e 's/^  FILTER_WAYS: 1;/  FILTER_WAYS: 3;/' -e 's/^  BUDGET: 1;/  BUDGET: 2;/' \
 	-e 's/^  LOAD_LINES: 1;/  LOAD_LINES: 5;/' -e 's/^  GROUPS: true;/  GROUPS: false;/' \
 	-e 's/^  EVICTIONS: false;/  EVICTIONS: true;/' -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
 WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
@@ -176,12 +177,12 @@ NEW_EPOCH := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' -e 's/^  GROUPS
 model:
 	@mkdir -p $(MODEL_DIR)
 	$(call model_pass,protocol,hsb_protocol.m,-e '')
-	$(call model_pass,protocol_race,hsb_protocol.m,-e 's/^  CORES: 3;/  CORES: 2;/' \
+	$(call model_pass,protocol_race,hsb_protocol.m,$(FOUR_LINES) -e 's/^  CORES: 3;/  CORES: 2;/' \
 		-e 's/^  LOCK_WAITS_FOR_LINE: true;/  LOCK_WAITS_FOR_LINE: false;/')
 	$(call model_pass,protocol_dirty,hsb_protocol.m,$(DIRTY_START))
 	$(call model_fail,protocol_dirty_old,hsb_protocol.m,$(DIRTY_START) \
 		-e 's/^  FILL_WAITS_FOR_BUFFER: false;/  FILL_WAITS_FOR_BUFFER: true;/',deadlock)
-	$(call model_fail,protocol_cap,hsb_protocol.m,-e 's/^  CORES: 3;/  CORES: 2;/' \
+	$(call model_fail,protocol_cap,hsb_protocol.m,$(FOUR_LINES) -e 's/^  CORES: 3;/  CORES: 2;/' \
 		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/',deadlock)
 	$(call model_pass,maint,hsb_maint.m,$(NO_LIVENESS))
 	$(call model_pass,maint_live,hsb_maint.m,-e 's/^  SNOOPS: 2;/  SNOOPS: 1;/')

@@ -19,12 +19,10 @@ configuration of each model. Each checker is generated with
 ``cc -O2 -mcx16``. A counterexample run passes when the checker exits non-zero
 with the expected message, so ``make model`` fails if a rule that the design
 depends on stops mattering. At the end the target lists the states and the
-search time of every configuration. Each configuration is sized to finish
-within five minutes on an idle build host. In the run reported below the
-shared host ran with a load average of 15 to 36 on eight cores, the whole
-target took 2,060 s, and the main configuration of the message model took
-673 s, over the limit (it took 177 s in an earlier run at a load average of
-about 11).
+search time of every configuration. Each configuration must finish within
+five minutes on the shared build host, which often runs at a load average of
+15 to 36 on eight cores. A configuration that does not is cut down, and the
+cuts are listed at the end of this chapter.
 
 Every rule that the design rejected stays in the model as a switch whose
 default is the rule that the design uses. ``make model`` runs the rejected
@@ -166,8 +164,8 @@ overflow.
      - start
    * - main
      - 3
-     - 4 (0, 2, 1, 4)
-     - 2 sets, 2 ways
+     - 3 (0, 2, 1)
+     - 2 sets, 1 way
      - 1 (a group, or a load miss to address 0)
      - empty
    * - race
@@ -192,12 +190,14 @@ overflow.
      - empty
 
 The rank modulus is 2 (the number of filter sets) in every configuration but
-the wrong cap, where it is 4. The dirty start stands for earlier groups that
-left dirty lines behind. Reaching that state through groups would need three
-operations per block, which is far past the time budget. Dirty evictions by
-traffic to other sets (``EVICTIONS``) are allowed only in the dirty-start
-configurations, so write-backs and their races with snoops are checked there,
-with two blocks.
+the wrong cap, where it is 4. In the main configuration, lines 0 and 2 have
+rank 0 and share filter set 0, which has one way, so a request for one of
+them while the other has a filter entry waits for a back-invalidation. The
+dirty start stands for earlier groups that left dirty lines behind. Reaching
+that state through groups would need three operations per block, which is far
+past the time budget. Dirty evictions by traffic to other sets
+(``EVICTIONS``) are allowed only in the dirty-start configurations, so
+write-backs and their races with snoops are checked there, with two blocks.
 
 Properties
 ~~~~~~~~~~
@@ -239,10 +239,11 @@ Properties
 Results
 ~~~~~~~
 
-The figures are from one ``make model`` run on the project's shared build
-host (see above), so the times are upper bounds. With two checker threads the
-number of states explored before a counterexample and the length of its trace
-vary from run to run.
+The figures are from one run of the five message-model configurations with
+the commands of ``make model``, on the shared build host at a load average of
+13 to 18, which took 467 s in all including generation and compilation. With
+two checker threads the number of states explored before a counterexample and
+the length of its trace vary from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -254,28 +255,28 @@ vary from run to run.
      - outcome
    * - main
      - none
-     - 2,358,398
-     - 673 s
+     - 460,877
+     - 58 s
      - no error
    * - race
      - none
      - 60,299
-     - 11 s
+     - 5 s
      - no error
    * - dirty start
      - none
      - 2,337,899
-     - 234 s
+     - 204 s
      - no error
    * - dirty start, old fill rule
      - ``FILL_WAITS_FOR_BUFFER: true``
-     - 674,809
-     - 51 s
-     - deadlock after 20 steps (test case P3)
+     - 305,363
+     - 22 s
+     - deadlock after 16 steps (test case P3)
    * - wrong cap
      - ``CAP_COUNTS_FILTER_WAYS: true``
-     - 19,659
-     - 1 s
+     - 42,684
+     - 2 s
      - deadlock after 18 steps (test case P1)
 
 Further runs were made by hand and are not part of ``make model``. The race
@@ -284,8 +285,10 @@ case P4 in 25 steps after 1,406,374 states and 80 s, with the home answering
 an Upgrade with data whenever the block was not recorded in S and the block
 expecting the pinned way to hold the line in S. With rules 5 and 6 below it
 reached more than 16 million states in 500 s without an error and did not
-finish. The main configuration with dirty evictions and the race allowed, and
-loads of address 0 only, passed with 6,690,219 states in 677 s.
+finish. With four lines (addresses 0, 2, 1 and 4) and two filter ways, the
+main configuration passed with 2,358,398 states in 192 s at a load average of
+12 to 14, and the same configuration with dirty evictions and the race
+allowed passed with 6,690,219 states in 677 s.
 
 Pipeline model
 --------------
@@ -447,8 +450,10 @@ Properties
 Results
 ~~~~~~~
 
-The figures are from the same ``make model`` run as those of the message
-model. A step of a pipeline trace is one clock cycle.
+The figures are from the last complete ``make model`` run, made before the
+main configuration of the message model was cut down. The shared host then
+ran at a load average of 15 to 36, and the whole target took 2,060 s. A step
+of a pipeline trace is one clock cycle.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +683,13 @@ The main configuration gives each block one operation, so no block there
 upgrades a line that it loaded itself. It loads only address 0 (loads of
 address 2 added about 4 percent to the states with two blocks), and it has no
 dirty evictions, so its blocks never write back. Those cuts brought it from
-over 4 million states to the figure above. Write-back races are checked only
+over 4 million states to 2,358,398, which took 673 s at a load average of 15
+to 36. It was therefore cut again to two lines of rank 0 (addresses 0 and 2)
+and one filter way per set. When all three blocks run groups, two of them
+start from the same line, and a filter set never holds two entries, so no
+passing configuration of ``make model`` checks the choice of the entry that a
+back-invalidation takes. It is checked with three blocks only by the hand
+runs at four lines and two filter ways (see the results). Write-back races are checked only
 with two blocks (dirty start), so a three-block cycle through write-back
 buffers would be missed. The race and dirty-start configurations use two
 blocks, so they show no three-block cycle either. A group together with a

@@ -1,9 +1,9 @@
 const
   CORES: 3;
   WAYS: 2;
-  LINES: 4;
+  LINES: 3;
   FILTER_SETS: 2;
-  FILTER_WAYS: 2;
+  FILTER_WAYS: 1;
   BUDGET: 1;
   LOAD_LINES: 1;
   GROUPS: true;

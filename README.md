@@ -309,9 +309,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   at a time, so the pass-over of next-group lines and the walk's share of
   the write-back buffers are not checked. The 12-cycle snoop answer during a
   change is checked only by hand runs, and to the end only with no group in
-  flight. In the last `make model` run the main
-  configuration of the message model took 673 s on the loaded build host,
-  over the five minutes that a model run may take.
+  flight. The main configuration of the message model has two lines of rank
+  0 and one filter way per set, because with four lines and two filter ways
+  it took 673 s on the loaded build host, over the five minutes that a model
+  run may take. The larger size passed in a hand run, but `make model` no
+  longer checks a filter set with two entries in use with three blocks.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
   is repeated between the top-level test files.
 - The TSO checker leaves out of the coherence order a store that became
