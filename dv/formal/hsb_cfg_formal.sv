@@ -21,6 +21,7 @@ module hsb_cfg_formal #(
 
   wire s_apb_pready;
   wire s_apb_pslverr;
+  wire [EPOCH_BITS-1:0] cfg_epoch;
 
   hsb_cfg #(
       .SB_ENTRIES  (SB_ENTRIES),
@@ -51,7 +52,7 @@ module hsb_cfg_formal #(
       .cfg_watermark (),
       .cfg_way_enable(),
       .cfg_rank_bits (),
-      .cfg_epoch     (),
+      .cfg_epoch     (cfg_epoch),
       .cfg_seal_req  (),
       .cfg_lock_hold (),
       .cfg_walk_valid(),
@@ -124,6 +125,26 @@ module hsb_cfg_formal #(
       cfg_refused_progress : assert (progress == progress_reg || drained_reg || walk_end_reg);
       cfg_refused_seal : assert (!dut.seal_req_reg);
     end
+  end
+
+  // The epoch advances only after a cycle without entries of the epoch before it. The SB
+  // leaves reset empty, which stands for that cycle before the first change.
+  reg [EPOCH_BITS-1:0] epoch_last_reg;
+  reg drain_seen_reg;
+  wire advance = cfg_epoch != epoch_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      epoch_last_reg <= {EPOCH_BITS{1'b0}};
+      drain_seen_reg <= 1'b1;
+    end else begin
+      epoch_last_reg <= cfg_epoch;
+      drain_seen_reg <= (drain_seen_reg && !advance) || !sb_old_epoch;
+    end
+  end
+
+  always @* begin
+    if (!rst && started_reg) cfg_epoch_drained : assert (!advance || drain_seen_reg);
   end
 
 endmodule

@@ -206,11 +206,24 @@ module hsb_sb_formal #(
     end
   end
 
-  // one property a run, because together they take longer than the four apart
+  // live epochs
+  reg epoch_stray;
+  reg [EPOCH_BITS-1:0] entry_epoch;
+  always @* begin
+    epoch_stray = 1'b0;
+    for (a = 0; a < N; a = a + 1) begin
+      entry_epoch = dut.epoch_reg[a*EPOCH_BITS+:EPOCH_BITS];
+      if (dut.valid_reg[a] && entry_epoch != cfg_epoch && entry_epoch != cfg_epoch - 1'b1)
+        epoch_stray = 1'b1;
+    end
+  end
+
+  // one property a run, because together they take longer than apart
   localparam CHECK_RANK = 0;
   localparam CHECK_SIZE = 1;
   localparam CHECK_EPOCH = 2;
   localparam CHECK_HELD = 3;
+  localparam CHECK_LIVE = 4;
 
   always @* begin
     if (!rst) begin
@@ -219,6 +232,7 @@ module hsb_sb_formal #(
         sb_size : assert (!head_group || sb_grp_count >= 1 && sb_grp_count <= GROUP_LINES);
       if (CHECK == CHECK_EPOCH) sb_epoch : assert (!(head_group && entries_wrong));
       if (CHECK == CHECK_HELD) sb_held : assert (held_reg == $countones(dut.valid_reg));
+      if (CHECK == CHECK_LIVE) sb_live_epochs : assert (!epoch_stray);
     end
   end
 

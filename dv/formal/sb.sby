@@ -3,6 +3,7 @@ rank
 size
 epoch
 held
+live
 
 [options]
 timeout 600
@@ -16,6 +17,7 @@ rank: read_slang -I rtl --top hsb_sb_formal -G CHECK=0 -G LINE_BITS=2 -G RANK_LI
 size: read_slang -I rtl --top hsb_sb_formal -G CHECK=1 rtl/hsb_sb_search.v rtl/hsb_sb_line.v rtl/hsb_sb_read.v rtl/hsb_sb_forward.v rtl/hsb_sb.v hsb_sb_formal.sv
 epoch: read_slang -I rtl --top hsb_sb_formal -G CHECK=2 rtl/hsb_sb_search.v rtl/hsb_sb_line.v rtl/hsb_sb_read.v rtl/hsb_sb_forward.v rtl/hsb_sb.v hsb_sb_formal.sv
 held: read_slang -I rtl --top hsb_sb_formal -G CHECK=3 rtl/hsb_sb_search.v rtl/hsb_sb_line.v rtl/hsb_sb_read.v rtl/hsb_sb_forward.v rtl/hsb_sb.v hsb_sb_formal.sv
+live: read_slang -I rtl --top hsb_sb_formal -G CHECK=4 rtl/hsb_sb_search.v rtl/hsb_sb_line.v rtl/hsb_sb_read.v rtl/hsb_sb_forward.v rtl/hsb_sb.v hsb_sb_formal.sv
 prep -top hsb_sb_formal
 flatten
 techmap t:$shiftx
