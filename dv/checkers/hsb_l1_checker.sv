@@ -99,6 +99,7 @@ module hsb_l1_checker #(
     input logic [         WAY_BITS-1:0] fill_pinned_way,
     input logic                         fill_dataless,
     input logic                         m1_fill,
+    input logic                         m1_snoop,
     input logic                         m1_hit,
     input logic                         m1_snoop_reads,
     input logic                         m1_hit_locked,
@@ -327,6 +328,55 @@ module hsb_l1_checker #(
       l1_snp_res_id
   )))
   else $error("snoop data missing in m3");
+
+  // A locked line keeps its tag and never falls in state, and a snoop that met it in M1 parks
+  // or is Nacked. Together these are the lock invariant that the l1 proof shows at small sizes.
+  logic [ENTRIES*2-1:0] state_last_reg;
+  logic [  ENTRIES-1:0] lock_last_reg;
+  logic [  ENTRIES-1:0] locked_fell;
+  logic [  L1_WAYS-1:0] locked_tag_moved;
+  logic                 m1_line_locked;
+
+  always_ff @(posedge clk) begin
+    state_last_reg <= state_vec;
+    lock_last_reg  <= rst ? '0 : lock_vec;
+  end
+
+  always_comb begin
+    logic [ROW_BITS-1:0] row;
+    row = tag_shadow[tag_write_set];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      locked_fell[entry] = lock_last_reg[entry] &&
+          state_vec[2*entry+:2] < state_last_reg[2*entry+:2];
+    end
+    for (int way = 0; way < L1_WAYS; way++) begin
+      locked_tag_moved[way] = tag_write_valid && lock_vec[tag_write_set*L1_WAYS+way] &&
+          tag_write_row[way*TAG_BITS+:TAG_BITS] != row[way*TAG_BITS+:TAG_BITS];
+    end
+    row = tag_shadow[update_set];
+    m1_line_locked = 1'b0;
+    for (int way = 0; way < L1_WAYS; way++) begin
+      if (lock_vec[update_set*L1_WAYS+way] &&
+          state_vec[2*(update_set*L1_WAYS+way)+:2] != `HSB_ST_I &&
+          row[way*TAG_BITS+:TAG_BITS] == update_line[LINE_BITS-1:SET_BITS]) begin
+        m1_line_locked = 1'b1;
+      end
+    end
+  end
+
+  a_locked_line_kept :
+  assert property (@(posedge clk) disable iff (rst) locked_tag_moved == '0)
+  else $error("the tag of a locked line was replaced");
+
+  a_locked_state_kept :
+  assert property (@(posedge clk) disable iff (rst) locked_fell == '0)
+  else $error("a locked line was downgraded");
+
+  a_locked_snoop_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m1_snoop && m1_line_locked |=> l1_snp_res_valid &&
+      (l1_snp_res_action == `HSB_SACT_PARK || l1_snp_res_action == `HSB_SACT_NACK))
+  else $error("a snoop to a locked line was answered");
 
   a_bulk_locked :
   assert property (@(posedge clk) disable iff (rst) !bulk_unlocked)
@@ -591,6 +641,7 @@ bind hsb_l1 hsb_l1_checker #(
     .fill_pinned_way        (u_pipe.m1_fill_way_reg),
     .fill_dataless          (u_pipe.m1_fill_dataless_reg),
     .m1_fill                (u_pipe.is_fill),
+    .m1_snoop               (u_pipe.is_snoop),
     .m1_hit                 (u_pipe.hit),
     .m1_snoop_reads         (u_pipe.snoop_reads),
     .m1_hit_locked          (u_pipe.hit_locked),
