@@ -125,6 +125,18 @@ module hsb_sb_checker #(
   end
   a_old_epoch_flag :
   assert property (@(posedge clk) disable iff (rst) sb_old_epoch == old_entries);
+  // at most two epochs live, the current one and the one before
+  logic epoch_stray;
+  always_comb begin
+    epoch_stray = 1'b0;
+    for (int i = 0; i < N; i++)
+    if (valid_reg[i] && epoch_reg[i*EPOCH_BITS+:EPOCH_BITS] != cfg_epoch &&
+        epoch_reg[i*EPOCH_BITS+:EPOCH_BITS] != EPOCH_BITS'(cfg_epoch - 1'b1))
+      epoch_stray = 1'b1;
+  end
+  a_two_epochs :
+  assert property (@(posedge clk) disable iff (rst) !epoch_stray)
+  else $error("an entry holds neither the current epoch nor the one before");
   a_old_epoch_group :
   assert property (@(posedge clk) disable iff (rst)
       sb_grp_valid && sb_grp_epoch != cfg_epoch |-> sb_old_epoch);
