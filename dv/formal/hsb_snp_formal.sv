@@ -156,7 +156,7 @@ module hsb_snp_formal #(
     assume (!(lock_now && m1_valid_reg));
   end
 
-  // responses drain at once, which keeps the bounded proof deep enough to refill the slots
+  // responses drain at once
   always @* assume (m_srsp_ready && !mshr_snp_ack_valid);
 
   always @* begin
@@ -165,6 +165,120 @@ module hsb_snp_formal #(
                                   !res_replay_reg && !dut.free_any));
       snp_no_error : assert (!dut.result_error);
     end
+  end
+
+  // Strengthening for the induction. Every outstanding snoop sits in exactly one place, on a
+  // line that the home node holds, and in a lock phase every parked or parking snoop is on a
+  // locked line, so the parked and parking snoops never outnumber the locks.
+  localparam QUEUE_DEPTH = 4;
+  localparam RSP_DEPTH = 8;
+
+  reg [3:0] line_count[0:LINES-1];
+  reg [LINE_BITS-1:0] item_line;
+  reg [41:0] queued_line;
+  reg [2:0] parking;
+  reg [3:0] in_flight;
+  reg invariant_ok;
+  integer item;
+  integer line;
+
+  always @* begin
+    for (line = 0; line < LINES; line = line + 1) line_count[line] = 0;
+    for (item = 0; item < QUEUE_DEPTH; item = item + 1) begin
+      if (item < dut.queue_count_reg) begin
+        item_line = dut.queue_line_reg[(dut.queue_head_reg+item)%QUEUE_DEPTH][LINE_BITS-1:0];
+        line_count[item_line] = line_count[item_line] + 1;
+      end
+    end
+    for (item = 0; item < GROUP_LINES; item = item + 1) begin
+      if (dut.slot_state_reg[item] != 2'd0) begin
+        item_line = dut.slot_line_reg[item][LINE_BITS-1:0];
+        line_count[item_line] = line_count[item_line] + 1;
+      end
+    end
+    if (m1_valid_reg && !m1_replay_reg) line_count[m1_line_reg] = line_count[m1_line_reg] + 1;
+    if (res_valid_reg && !res_replay_reg) line_count[res_line_reg] = line_count[res_line_reg] + 1;
+    for (item = 0; item < RSP_DEPTH; item = item + 1) begin
+      if (item < dut.rsp_count_reg) begin
+        item_line = dut.rsp_id_reg[(dut.rsp_head_reg+item)%RSP_DEPTH];
+        line_count[item_line] = line_count[item_line] + 1;
+      end
+    end
+
+    parking = (m1_valid_reg && !m1_replay_reg && locked_reg[m1_line_reg]) +
+        (res_valid_reg && !res_replay_reg && res_action_reg == `HSB_SACT_PARK);
+    for (item = 0; item < GROUP_LINES; item = item + 1)
+      parking = parking + (dut.slot_state_reg[item] != 2'd0);
+    in_flight = dut.queue_count_reg + m1_valid_reg + res_valid_reg + dut.rsp_count_reg +
+        (dut.issue_hold_reg && dut.issue_hold_replay_reg);
+  end
+
+  always @* begin
+    invariant_ok = 1'b1;
+
+    // one place per snoop, and the line and id of each queued or parked snoop agree
+    for (line = 0; line < LINES; line = line + 1)
+      if (line_count[line] != {3'd0, snooped_reg[line]}) invariant_ok = 1'b0;
+    for (item = 0; item < QUEUE_DEPTH; item = item + 1) begin
+      queued_line = dut.queue_line_reg[(dut.queue_head_reg+item)%QUEUE_DEPTH];
+      if (item < dut.queue_count_reg && (queued_line[41:LINE_BITS] != 0 ||
+          dut.queue_id_reg[(dut.queue_head_reg+item)%QUEUE_DEPTH] != queued_line[LINE_BITS-1:0]))
+        invariant_ok = 1'b0;
+    end
+    for (item = 0; item < GROUP_LINES; item = item + 1)
+      if (dut.slot_state_reg[item] != 2'd0 && (dut.slot_line_reg[item][41:LINE_BITS] != 0 ||
+          dut.slot_id_reg[item] != dut.slot_line_reg[item][LINE_BITS-1:0]))
+        invariant_ok = 1'b0;
+
+    // a replay on the port or in the pipeline belongs to its slot
+    if (dut.issue_hold_reg && dut.issue_hold_replay_reg &&
+        dut.slot_state_reg[dut.issue_hold_slot_reg] != 2'd2)
+      invariant_ok = 1'b0;
+    if (dut.issue_hold_reg && !dut.issue_hold_replay_reg && dut.queue_count_reg == 0)
+      invariant_ok = 1'b0;
+    if (m1_valid_reg && m1_replay_reg && (dut.slot_state_reg[m1_slot_reg] != 2'd3 ||
+        dut.slot_line_reg[m1_slot_reg][LINE_BITS-1:0] != m1_line_reg))
+      invariant_ok = 1'b0;
+    if (res_valid_reg && res_replay_reg && (dut.slot_state_reg[res_slot_reg] != 2'd3 ||
+        dut.slot_line_reg[res_slot_reg][LINE_BITS-1:0] != res_line_reg))
+      invariant_ok = 1'b0;
+    if (m1_valid_reg && m1_replay_reg && res_valid_reg && res_replay_reg &&
+        m1_slot_reg == res_slot_reg)
+      invariant_ok = 1'b0;
+    for (item = 0; item < GROUP_LINES; item = item + 1)
+      if (dut.slot_state_reg[item] == 2'd3 &&
+          !(m1_valid_reg && m1_replay_reg && m1_slot_reg == item) &&
+          !(res_valid_reg && res_replay_reg && res_slot_reg == item))
+        invariant_ok = 1'b0;
+
+    // counters and pointers
+    if (dut.outstanding_reg != in_flight) invariant_ok = 1'b0;
+    if (dut.queue_count_reg > QUEUE_DEPTH ||
+        dut.queue_tail_reg != (dut.queue_head_reg + dut.queue_count_reg) % QUEUE_DEPTH)
+      invariant_ok = 1'b0;
+    if (dut.rsp_count_reg > 1 ||
+        dut.rsp_tail_reg != (dut.rsp_head_reg + dut.rsp_count_reg) % RSP_DEPTH)
+      invariant_ok = 1'b0;
+
+    // locks and parking
+    if (phase_reg != (locked_reg != 0) || $countones(locked_reg) > GROUP_LINES)
+      invariant_ok = 1'b0;
+    if (parking > GROUP_LINES || phase_reg && parking > $countones(locked_reg))
+      invariant_ok = 1'b0;
+    for (item = 0; item < GROUP_LINES; item = item + 1)
+      if (phase_reg && dut.slot_state_reg[item] != 2'd0 && (dut.slot_state_reg[item] != 2'd1 ||
+          !locked_reg[dut.slot_line_reg[item][LINE_BITS-1:0]]))
+        invariant_ok = 1'b0;
+    if (phase_reg && res_valid_reg && !res_replay_reg && res_action_reg == `HSB_SACT_PARK &&
+        !locked_reg[res_line_reg])
+      invariant_ok = 1'b0;
+    if (phase_reg && (m1_valid_reg && m1_replay_reg || res_valid_reg && res_replay_reg ||
+        dut.issue_hold_reg && dut.issue_hold_replay_reg))
+      invariant_ok = 1'b0;
+  end
+
+  always @* begin
+    if (!rst && started_reg) snp_invariant : assert (invariant_ok);
   end
 
 endmodule

@@ -1,10 +1,10 @@
 [options]
 timeout 600
-mode bmc
-depth 12
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -I rtl --top hsb_snp_formal rtl/hsb_snp.v hsb_snp_formal.sv
