@@ -213,6 +213,24 @@ module hsb_cfg_checker #(
   c_walk_done :
   cover property (@(posedge clk) disable iff (rst) l1_walk_done);
 
+  // the epoch advances only after a cycle without entries of the epoch before it
+  logic [EPOCH_BITS-1:0] epoch_last_reg;
+  logic                  drain_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      epoch_last_reg <= '0;
+      drain_seen_reg <= 1'b1;
+    end else begin
+      epoch_last_reg <= cfg_epoch;
+      drain_seen_reg <= (drain_seen_reg && cfg_epoch == epoch_last_reg) || !sb_old_epoch;
+    end
+  end
+
+  a_epoch_after_drain :
+  assert property (@(posedge clk) disable iff (rst) cfg_epoch != epoch_last_reg |-> drain_seen_reg)
+  else $error("hsb_cfg: the epoch advanced before the entries of the epoch before it left");
+
 endmodule
 
 bind hsb_cfg hsb_cfg_checker #(
