@@ -714,8 +714,8 @@ rank of every lock of the phase or a reference queue, is kept in registers of
 the wrapper. The same properties are asserted as concurrent SVA in the bound
 checkers, so the unit and top-level tests check them in Verilator. The proofs
 run ``JOBS`` at a time in ``$(BUILD)/formal``, each with a limit of 600 s. A
-failed, undecided or timed-out proof fails the target. The four hsb_sb
-properties are proved one a run, which takes less time than all four
+failed, undecided or timed-out proof fails the target. The five hsb_sb
+properties are proved one a run, which takes less time than all of them
 together.
 
 .. list-table::
@@ -795,12 +795,48 @@ together.
    * - A new snoop parks only with a free slot and never meets a parked line,
        so the parking buffer never overflows (DR2).
      - hsb_snp: 2 slots, 4 line addresses
-     - abc bmc3, bounded, depth 12
+     - smtbmc with yices, k-induction at depth 6, full
      - "parking buffer overflow", "a new snoop met a parked line"
+   * - A locked line is never evicted, downgraded or supplied. A tag write
+       keeps the tag of every locked way, the state of a locked line stays E
+       or M and never falls, and a snoop that meets a locked line in M1 is
+       parked or Nacked.
+     - hsb_l1_pipe, hsb_l1_state, hsb_l1_repl and hsb_l1_walk: 2 sets,
+       4 ways, 4-bit line addresses, 2 write-back buffers, 2 bulk ports
+     - abc pdr, full
+     - ``a_locked_line_kept``, ``a_locked_state_kept``,
+       ``a_locked_snoop_held``, ``a_lock_owned``
+   * - Every valid SB entry carries the current epoch or the one before, so
+       at most two epochs are live among SB entries (DR16).
+     - hsb_sb, as above
+     - abc pdr, full
+     - ``a_two_epochs``
+   * - The epoch advances only after a cycle with ``sb_old_epoch`` low since
+       the previous advance, or since reset.
+     - hsb_cfg: small build
+     - abc pdr, full
+     - ``a_epoch_after_drain``
 
-Every proof passed. ``make formal JOBS=4`` took 4 min 18 s on a shared
-machine with a load of about 15, and the longest proof, the rank rule of
-hsb_sb, took 256 s of it.
+The hsb_snp proof closes by k-induction because its wrapper also asserts a
+strengthening invariant (``snp_invariant``), which is proved with it. Every
+outstanding snoop is in exactly one place (input queue, port, pipeline,
+parking slot or response queue) and on a line that the home node holds, the
+snoop counters and queue pointers agree with those places, and in a lock
+phase every parked or parking snoop is on a locked line, so parked and
+parking snoops never outnumber the locks. Without the invariant, abc pdr did
+not finish within 600 s and the induction step failed from unreachable
+states.
+
+The hsb_grp proofs stay bounded. abc pdr did not finish them within 600 s,
+and k-induction with smtbmc and yices at depth 20 failed its induction step
+on ``grp_one_group`` from an unreachable state. A full proof needs a
+strengthening invariant over the sequencer and the pipeline model of the
+wrapper, which is not written.
+
+Every proof passed. ``make formal JOBS=4`` took 4 min 51 s on a shared
+machine with a load of about 17. The longest proof, the rank rule of
+hsb_sb, took 289 s of it, the hsb_l1 lock proof 140 s and the hsb_snp
+proof 20 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -817,7 +853,9 @@ hsb_sb:
 * ``grp_sb_done`` comes only with a head item, and the lock-time merge names
   an entry of the head item that is not a fence.
 * ``cfg_mode`` is never 3. ``cfg_epoch`` advances by one, together with
-  ``cfg_seal_req`` and only after a cycle without old-epoch entries.
+  ``cfg_seal_req`` and only after a cycle without old-epoch entries. The
+  hsb_cfg proof shows the hsb_cfg side of this rule, and because new entries
+  take the current epoch, no old-epoch entry can appear after that cycle.
   ``cfg_narrow`` rises only with a new epoch, and ``cfg_rank_bits`` changes
   only while ``cfg_narrow`` is high in that cycle and the one before.
 * Stores are 8 bytes with zero data, and the drain timer is below 4. Data and
@@ -851,9 +889,34 @@ hsb_mshr_obq: lane b pushes only with lane a, the queue is pushed only with
 room for the lines, and a write-back request holds until ``wb_done``.
 
 hsb_cfg: APB accesses follow a setup cycle and hold their request through the
-access. ``sb_old_epoch``, ``l1_walk_done`` and the error inputs are free.
+access. ``sb_old_epoch``, ``l1_walk_done`` and the error inputs are free. The
+SB leaves reset empty, so reset counts as the drained cycle before the first
+change.
 
 hsb_l1_repl: none.
+
+hsb_l1 (lock invariant):
+
+* The maintenance tag copy is a register model with the behaviour of
+  ``hsb_ram_sp`` (read data registered and held until the next read). Free
+  tag data would let one line match two ways of a set, which the fill rules
+  exclude. The data banks and load tag copies are left out, and the read
+  data and the bulk-write grants are free.
+* No lock request (a ``HSB_GOP_LOCK`` request or a fill with
+  ``mshr_l1_fill_lock``) is presented while ``cfg_walk_valid`` is high, and
+  ``cfg_walk_valid`` rises only outside a lock phase. A lock phase runs from
+  the first lock request taken to an unlock with no lock request taken in
+  that cycle or the one before. hsb_cfg starts the walk only after the old
+  epoch has drained and hsb_grp holds new-epoch lock phases until the change
+  is done, which gives this rule. A walk step does not read the lock bits,
+  so this assumption is what keeps the walk off locked lines.
+* A fill with ``mshr_l1_fill_pinned`` is the ordered Upgrade of the last
+  lock that failed in S. It has ``mshr_l1_fill_lock`` set, names the line of
+  that lock and the way of its ``HSB_GRES_FAIL_S`` result, and comes once,
+  before the next unlock.
+* Bulk writes are granted only for locked lines.
+* Snoops, other fills, probes and lock ops, write-back buffer contents, walk
+  buffers, the way enables, the walked way and the unlock are free.
 
 hsb_snp:
 
@@ -878,8 +941,15 @@ parking test dropped from the first lock in hsb_grp (step 3), the flush left
 out for entries allocated in its cycle in hsb_sq (step 2), the commit test
 dropped from the transfer in hsb_sq (step 2), the head pointer wrapped one
 entry early in hsb_mshr_obq (step 9), a refused write accepted in hsb_cfg
-(step 5), the tree walk forced right in hsb_l1_repl, and the in-flight park
-result and the unlock dropped from ``snp_park_empty`` (step 8).
+(step 5), the tree walk forced right in hsb_l1_repl, the in-flight park
+result and the unlock dropped from ``snp_park_empty`` (step 5, on the
+invariant), the lock test
+dropped from ``snoop_acts`` in hsb_l1_pipe (downgraded, step 7), locked ways
+left among the replacement candidates in hsb_l1_pipe (evicted, step 5), a
+SnpShared or SnpUnique to a locked line answered with data instead of parked
+in hsb_l1_pipe (supplied, step 5), ``sb_old_epoch`` taken from entry 0 alone
+in hsb_sb (live epochs, step 6), and the ``sb_old_epoch`` test dropped from
+the end of the drain in hsb_cfg (epoch advance, step 5).
 
 Running
 -------

@@ -270,11 +270,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   hour before its split; the whole block has not been run with the speed
   script since.
 - The proofs of `make formal` run at small sizes only. The hsb_grp proofs
-  are bounded at depth 16 and the hsb_snp parking proof at depth 12, because
-  neither a full proof nor a deeper bound finished within five minutes. No
-  proof covers the answer time of a parked snoop after the unlock, or the
-  lock rules of hsb_l1 (a locked line is never evicted, downgraded or
-  supplied), which only the bound checkers assert in simulation.
+  are bounded at depth 16, because neither abc pdr nor k-induction closed
+  them within the 600 s limit. No proof covers the answer time of a parked
+  snoop after the unlock. The
+  hsb_l1 lock proof assumes that no lock phase overlaps the way walk, which
+  holds only while the walk starts after the old epoch has drained.
 - `.ci/run` took 27 minutes on a clean clone on an eight-processor machine
   that a synthesis run shared, 11 of them in the mutant run, and used 83
   minutes of processor time. It has not been timed on fewer processors.
