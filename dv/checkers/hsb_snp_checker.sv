@@ -46,17 +46,13 @@ module hsb_snp_checker #(
     input logic [            3:0] outstanding_reg
 );
 
-  localparam int SNOOP_IDS = 1 << SNOOP_ID_BITS;
-  localparam logic [4:0] RESPONSE_LIMIT = 5'd12;
   localparam logic [3:0] SNOOP_LIMIT = 4'd8;
   localparam logic [3:0] RSP_DEPTH = 4'd8;
 
   logic accept;
-  logic response_fire;
   logic park_new;
 
   assign accept = m_snp_valid && m_snp_ready;
-  assign response_fire = m_srsp_valid && m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
   assign park_new = l1_snp_res_valid && !l1_snp_res_replay && l1_snp_res_action == `HSB_SACT_PARK;
 
   // acceptance rule
@@ -127,56 +123,6 @@ module hsb_snp_checker #(
       mshr_snp_ack_valid && snp_mshr_ack_ready |-> m_srsp_valid && m_srsp_ready &&
       m_srsp_opcode == `HSB_SRSP_COMP_ACK)
   else $error("hsb_snp: compack taken but not sent");
-
-  // response latency per snoop id
-  logic       pending    [SNOOP_IDS];
-  logic       excused    [SNOOP_IDS];
-  logic [4:0] age        [SNOOP_IDS];
-  logic       snoop_late;
-
-  always_comb begin
-    snoop_late = 1'b0;
-    for (int id = 0; id < SNOOP_IDS; id++) begin
-      if (pending[id] && !excused[id] && m_srsp_ready && age[id] >= RESPONSE_LIMIT &&
-          !(response_fire && m_srsp_id == SNOOP_ID_BITS'(id)))
-        snoop_late = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int id = 0; id < SNOOP_IDS; id++) begin
-        pending[id] <= 1'b0;
-        excused[id] <= 1'b0;
-        age[id]     <= 5'd0;
-      end
-    end else begin
-      for (int id = 0; id < SNOOP_IDS; id++) begin
-        if (pending[id]) begin
-          if (age[id] != 5'd31) age[id] <= age[id] + 5'd1;
-          if (!m_srsp_ready) excused[id] <= 1'b1;
-        end
-      end
-      if (response_fire) pending[m_srsp_id] <= 1'b0;
-      if (park_new || result_error) pending[l1_snp_res_id] <= 1'b0;
-      if (accept) begin
-        pending[m_snp_id] <= 1'b1;
-        excused[m_snp_id] <= 1'b0;
-        age[m_snp_id]     <= 5'd1;
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (rst) !snoop_late)
-  else $error("hsb_snp: snoop not answered within %0d cycles", RESPONSE_LIMIT);
-
-  // answer age of every snoop that the limit applies to, for the testbench figure
-  import "DPI-C" function void hsb_snoop_answer(input int age);
-
-  always_ff @(posedge clk) begin
-    if (!rst && response_fire && pending[m_srsp_id] && !excused[m_srsp_id])
-      hsb_snoop_answer(int'(age[m_srsp_id]));
-  end
 
   c_accept_three :
   cover property (@(posedge clk) disable iff (rst) accept ##1 accept ##1 accept);

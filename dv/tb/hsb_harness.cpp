@@ -6,10 +6,20 @@
 #include "hsb_tb.h"
 
 SnoopAnswerFigure snoop_answer_figure;
+CommandLine command_line;
 
-void hsb_snoop_answer(int age) {
-  snoop_answer_figure.largest = std::max(snoop_answer_figure.largest, static_cast<uint64_t>(age));
-  snoop_answer_figure.count++;
+void hsb_snoop_accepted() { snoop_answer_figure.accepted++; }
+
+void hsb_snoop_excluded(int nacked) {
+  if (nacked) snoop_answer_figure.nacked++;
+  else snoop_answer_figure.parked++;
+}
+
+void hsb_snoop_answer(int cycles, int ready) {
+  SnoopAnswerFigure& figure = snoop_answer_figure;
+  figure.largest = std::max(figure.largest, static_cast<uint64_t>(cycles));
+  if (ready) figure.largest_ready = std::max(figure.largest_ready, static_cast<uint64_t>(cycles));
+  figure.count++;
 }
 
 namespace {
@@ -121,6 +131,7 @@ void Firmware::drive(Vhsb_top* top) {
 Harness::Harness(const TestConfig& test_config) : config(test_config), rng(test_config.seed) {
   context = std::make_unique<VerilatedContext>();
   context->fatalOnError(false);
+  if (command_line.argc) context->commandArgs(command_line.argc, command_line.argv);
   context->randReset(2);
   context->randSeed(static_cast<int>(config.seed & 0x7fffffff));
   for (int c = 0; c < kCores; ++c) {
@@ -398,16 +409,18 @@ bool Harness::run() {
   }
 
   uint64_t latency = 0;
-  uint64_t latency_ready = 0;
   uint64_t answered = 0;
+  const Port* slowest = &home.ports[0];
   for (Port& port : home.ports) {
     latency = std::max(latency, port.max_snoop_latency);
-    latency_ready = std::max(latency_ready, port.max_snoop_latency_ready);
+    if (port.max_snoop_latency_ready > slowest->max_snoop_latency_ready) slowest = &port;
     answered += port.snoops_answered;
   }
   std::ostringstream out;
-  out << "cycles " << cycle << ", snoops answered " << answered << ", largest snoop latency " << latency << " ("
-      << latency_ready << " with outbound channels ready)";
+  out << "cycles " << cycle << ", snoops answered " << answered << ", largest time to a snoop response, parked snoops included, "
+      << latency << " (" << slowest->max_snoop_latency_ready << " with outbound channels ready, core "
+      << (slowest - &home.ports[0]) << " line " << hex(slowest->slowest_snoop_line) << " accepted at cycle "
+      << slowest->slowest_snoop_accept << ")";
   note(out.str());
   return !failed;
 }

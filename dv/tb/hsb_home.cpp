@@ -100,7 +100,11 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
       it->second.first_seen = true;
       uint64_t wait = cycle - it->second.accept_cycle;
       port.max_snoop_latency = std::max(port.max_snoop_latency, wait);
-      if (it->second.clean_path) port.max_snoop_latency_ready = std::max(port.max_snoop_latency_ready, wait);
+      if (it->second.clean_path && wait > port.max_snoop_latency_ready) {
+        port.max_snoop_latency_ready = wait;
+        port.slowest_snoop_line = it->second.line;
+        port.slowest_snoop_accept = it->second.accept_cycle;
+      }
     }
   }
   if (srsp_valid && port.srsp_ready) {

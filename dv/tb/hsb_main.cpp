@@ -21,6 +21,8 @@
 
 namespace {
 
+constexpr uint64_t kSnoopAnswerLimit = 12;
+
 struct Running {
   pid_t pid;
   int pipe_fd;
@@ -78,8 +80,11 @@ int run_child(const TestCase& test, const std::string& log_path, int fd) {
     std::cout.flush();
     text = "FAIL " + reason;
   }
-  text += "; checker snoop answer max " + std::to_string(snoop_answer_figure.largest) + " over " +
-          std::to_string(snoop_answer_figure.count);
+  const SnoopAnswerFigure& answers = snoop_answer_figure;
+  text += "; snoop answer max " + std::to_string(answers.largest) + " cycles (" + std::to_string(answers.largest_ready) +
+          " with outbound channels ready) over " + std::to_string(answers.count) +
+          " of " + std::to_string(answers.accepted) + " snoops (" + std::to_string(answers.parked) + " parked, " +
+          std::to_string(answers.nacked) + " nacked)";
   if (write(fd, text.data(), text.size()) < 0) return 2;
   close(fd);
   return pass ? 0 : 1;
@@ -124,6 +129,8 @@ int main(int argc, char** argv) {
     else names.push_back(arg);
   }
   Verilated::commandArgs(argc, argv);
+  command_line.argc = argc;
+  command_line.argv = argv;
 
   std::vector<TestCase> every = all_tests();
   for (TestCase& test : path_tests()) every.push_back(test);
@@ -144,26 +151,45 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   int known_failed = 0;
-  uint64_t snoop_answer_max = 0;
-  uint64_t snoop_answers = 0;
+  SnoopAnswerFigure run_answers;
   std::string snoop_answer_test;
+  int without_figure = 0;
   size_t next = 0;
   std::vector<Running> running;
   auto report = [&](const Running& run, const std::string& given) {
     std::string result = given;
 
-    // the snoop checker's answer figure must come back from every test that ran
-    static const std::string kSnoopKey = "; checker snoop answer max ";
+    // every test that ran must bring back the answer checker's figure
+    static const std::string kSnoopKey = "; snoop answer max ";
     size_t at = result.rfind(kSnoopKey);
-    unsigned long long largest = 0;
-    unsigned long long count = 0;
+    SnoopAnswerFigure answers;
+    unsigned long long fields[6] = {0, 0, 0, 0, 0, 0};
     if (at != std::string::npos &&
-        std::sscanf(result.c_str() + at + kSnoopKey.size(), "%llu over %llu", &largest, &count) == 2) {
-      if (largest > snoop_answer_max || snoop_answer_test.empty()) snoop_answer_test = run.name;
-      snoop_answer_max = std::max<uint64_t>(snoop_answer_max, largest);
-      snoop_answers += count;
-    } else if (result.rfind("PASS", 0) == 0) {
-      result = "FAIL no snoop answer figure in the result: " + result.substr(5);
+        std::sscanf(result.c_str() + at + kSnoopKey.size(),
+                    "%llu cycles (%llu with outbound channels ready) over %llu of %llu snoops (%llu parked, %llu nacked)",
+                    &fields[0], &fields[1], &fields[2], &fields[3], &fields[4], &fields[5]) == 6) {
+      answers.largest = fields[0];
+      answers.largest_ready = fields[1];
+      answers.count = fields[2];
+      answers.accepted = fields[3];
+      answers.parked = fields[4];
+      answers.nacked = fields[5];
+      if (answers.largest > run_answers.largest || snoop_answer_test.empty()) snoop_answer_test = run.name;
+      run_answers.largest = std::max(run_answers.largest, answers.largest);
+      run_answers.largest_ready = std::max(run_answers.largest_ready, answers.largest_ready);
+      run_answers.count += answers.count;
+      run_answers.accepted += answers.accepted;
+      run_answers.parked += answers.parked;
+      run_answers.nacked += answers.nacked;
+      if (answers.largest > kSnoopAnswerLimit && result.rfind("PASS", 0) == 0)
+        result = "FAIL snoop answer " + std::to_string(answers.largest) + " cycles, above " +
+                 std::to_string(kSnoopAnswerLimit) + ": " + result.substr(5);
+    } else {
+      without_figure++;
+      if (result.rfind("PASS", 0) == 0)
+        result = "FAIL no snoop answer figure in the result: " + result.substr(5);
+      else
+        result += "; no snoop answer figure";
     }
     bool pass = result.rfind("PASS", 0) == 0;
     std::string detail = result.size() > 5 ? result.substr(5) : "no result (crashed)";
@@ -226,13 +252,12 @@ int main(int argc, char** argv) {
     }
     usleep(20000);
   }
-  std::cout << "snoop answer to an unlocked line: largest " << snoop_answer_max << " cycles over " << snoop_answers
-            << " snoops (limit 12" << (snoop_answer_test.empty() ? "" : ", largest in " + snoop_answer_test) << ")"
+  std::cout << "snoop answer to an unlocked line: largest " << run_answers.largest << " cycles (limit "
+            << kSnoopAnswerLimit << (snoop_answer_test.empty() ? "" : ", in " + snoop_answer_test) << "), "
+            << run_answers.largest_ready << " with outbound channels ready, "
+            << run_answers.count << " of " << run_answers.accepted << " snoops measured, " << run_answers.parked
+            << " parked, " << run_answers.nacked << " nacked, " << without_figure << " tests without a figure"
             << std::endl;
-  if (snoop_answer_max > 12) {
-    failed++;
-    std::cout << "FAIL snoop answer figure above 12 cycles" << std::endl;
-  }
   if (known_failed) std::cout << known_failed << " known failures" << std::endl;
   std::cout << passed << " passed, " << failed << " failed" << std::endl;
   return failed ? 1 : 0;

@@ -353,6 +353,8 @@ struct Port {
   // snoop latency
   uint64_t max_snoop_latency = 0;
   uint64_t max_snoop_latency_ready = 0;
+  uint64_t slowest_snoop_line = 0;
+  uint64_t slowest_snoop_accept = 0;
   uint64_t snoops_answered = 0;
   uint64_t snoops_nacked = 0;
   uint64_t srsp_stall_cycles = 0;
@@ -621,11 +623,23 @@ std::vector<TestCase> reconfig_tests();
 std::vector<TestCase> stress_tests();
 std::vector<TestCase> mutant_tests();
 
-// snoop answer ages reported by the bound snoop checker, for snoops that were neither parked nor excused
+// snoop answer times from the bound answer checker; count covers the snoops that were neither parked
+// nor nacked and were answered before the run ended, largest_ready those that never saw a low ready
 struct SnoopAnswerFigure {
   uint64_t largest = 0;
+  uint64_t largest_ready = 0;
   uint64_t count = 0;
+  uint64_t accepted = 0;
+  uint64_t parked = 0;
+  uint64_t nacked = 0;
 };
 extern SnoopAnswerFigure snoop_answer_figure;
+
+// plusargs for the per-test contexts
+struct CommandLine {
+  int argc = 0;
+  char** argv = nullptr;
+};
+extern CommandLine command_line;
 std::string hex(uint64_t v);
 uint64_t amo_compute(int op, int size, uint64_t old_value, uint64_t operand);
