@@ -7,8 +7,8 @@ module hsb_snp_answer_checker #(
     input logic clk,
     input logic rst,
 
-    input logic                     m_snp_valid,
-    input logic                     m_snp_ready,
+    input logic                           m_snp_valid,
+    input logic                           m_snp_ready,
     input logic [      SNOOP_ID_BITS-1:0] m_snp_id,
     input logic [`HSB_LINE_ADDR_BITS-1:0] m_snp_line,
 
@@ -39,7 +39,10 @@ module hsb_snp_answer_checker #(
 
   import "DPI-C" function void hsb_snoop_accepted();
   import "DPI-C" function void hsb_snoop_excluded(input int nacked);
-  import "DPI-C" function void hsb_snoop_answer(input int cycles, input int ready);
+  import "DPI-C" function void hsb_snoop_answer(
+    input int cycles,
+    input int ready
+  );
 
   logic accept;
   logic result_first;
@@ -52,8 +55,7 @@ module hsb_snp_answer_checker #(
 
   assign accept = m_snp_valid && m_snp_ready;
   assign result_first = l1_snp_res_valid && !l1_snp_res_replay;
-  assign result_locked = l1_snp_res_action == `HSB_SACT_PARK ||
-      l1_snp_res_action == `HSB_SACT_NACK;
+  assign result_locked = l1_snp_res_action == `HSB_SACT_PARK || l1_snp_res_action == `HSB_SACT_NACK;
   assign response_fire = m_srsp_valid && m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
   assign response_stall = m_srsp_valid && !m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
   assign data_fire = m_wdat_valid && m_wdat_ready && m_wdat_kind == `HSB_WDAT_SNOOP;
@@ -61,8 +63,8 @@ module hsb_snp_answer_checker #(
   assign data_stall = m_wdat_valid && !m_wdat_ready && m_wdat_kind == `HSB_WDAT_SNOOP;
 
   // lines locked in the l1, kept from the lock updates of the maintenance pipeline
-  logic                           shadow_valid[GROUP_LINES];
-  logic [`HSB_LINE_ADDR_BITS-1:0] shadow_line [GROUP_LINES];
+  logic                           shadow_valid  [GROUP_LINES];
+  logic [`HSB_LINE_ADDR_BITS-1:0] shadow_line   [GROUP_LINES];
   logic                           shadow_full;
   logic                           accept_locked;
 
@@ -98,16 +100,16 @@ module hsb_snp_answer_checker #(
   else $error("hsb_snp: more locked lines than a group holds");
 
   // per snoop id, from acceptance to the answer
-  logic        pending     [SNOOP_IDS];
-  logic        resolved    [SNOOP_IDS];
-  logic        response_in [SNOOP_IDS];
-  logic        data_due    [SNOOP_IDS];
-  logic        data_in     [SNOOP_IDS];
-  logic        late        [SNOOP_IDS];
-  logic        locked_in   [SNOOP_IDS];
-  logic        ready       [SNOOP_IDS];
-  logic [15:0] age         [SNOOP_IDS];
-  logic [15:0] held        [SNOOP_IDS];
+  logic        pending    [SNOOP_IDS];
+  logic        resolved   [SNOOP_IDS];
+  logic        response_in[SNOOP_IDS];
+  logic        data_due   [SNOOP_IDS];
+  logic        data_in    [SNOOP_IDS];
+  logic        late       [SNOOP_IDS];
+  logic        locked_in  [SNOOP_IDS];
+  logic        ready      [SNOOP_IDS];
+  logic [15:0] age        [SNOOP_IDS];
+  logic [15:0] held       [SNOOP_IDS];
 
   // The answer is the response, or for SnpRespData the later of the response and the last data
   // beat. Only cycles in which this snoop's own response or data beat was shown and not taken
@@ -231,17 +233,29 @@ module hsb_snp_answer_checker #(
   always_ff @(posedge clk) begin
     if (trace && !rst) begin
       if (accept)
-        $display("%m %0d: accept id %0d line %h locked %0d", cycle, m_snp_id, m_snp_line,
-                 accept_locked);
+        $display(
+            "%m %0d: accept id %0d line %h locked %0d", cycle, m_snp_id, m_snp_line, accept_locked
+        );
       if (l1_snp_res_valid)
-        $display("%m %0d: result id %0d action %0d replay %0d", cycle, l1_snp_res_id,
-                 l1_snp_res_action, l1_snp_res_replay);
+        $display(
+            "%m %0d: result id %0d action %0d replay %0d",
+            cycle,
+            l1_snp_res_id,
+            l1_snp_res_action,
+            l1_snp_res_replay
+        );
       if (response_fire || response_stall)
-        $display("%m %0d: response id %0d opcode %0d taken %0d", cycle, m_srsp_id, m_srsp_opcode,
-                 m_srsp_ready);
+        $display(
+            "%m %0d: response id %0d opcode %0d taken %0d",
+            cycle,
+            m_srsp_id,
+            m_srsp_opcode,
+            m_srsp_ready
+        );
       if (data_fire || data_stall)
-        $display("%m %0d: data id %0d last %0d taken %0d", cycle, m_wdat_id, m_wdat_last,
-                 m_wdat_ready);
+        $display(
+            "%m %0d: data id %0d last %0d taken %0d", cycle, m_wdat_id, m_wdat_last, m_wdat_ready
+        );
       if (lock_event) $display("%m %0d: lock line %h", cycle, lock_line);
       if (unlock) $display("%m %0d: unlock", cycle);
     end

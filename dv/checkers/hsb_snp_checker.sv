@@ -52,7 +52,7 @@ module hsb_snp_checker #(
   logic accept;
   logic park_new;
 
-  assign accept = m_snp_valid && m_snp_ready;
+  assign accept   = m_snp_valid && m_snp_ready;
   assign park_new = l1_snp_res_valid && !l1_snp_res_replay && l1_snp_res_action == `HSB_SACT_PARK;
 
   // acceptance rule
