@@ -214,17 +214,46 @@ The following are checked in every run:
 * a watchdog: a run fails when no instruction retires and no firmware access
   completes for 20,000 cycles
 
-The largest number of cycles from snoop acceptance to its SnpResp or
-SnpRespData is printed for every run, together with the largest among snoops
-whose outbound channels stayed ready. The 12-cycle limit itself is asserted
-by the design's own checker.
+Snoop answer time
+~~~~~~~~~~~~~~~~~
 
-The bound snoop checker also reports, through a DPI-C call, the age at its
-response of every snoop that the 12-cycle assertion covers, which is every
-snoop that was neither parked nor excused by a low ``m_srsp_ready``. Each test
-returns the largest age and the number of such snoops with its result. The
-runner fails a test whose result lacks them, prints the largest age over the
-run above the count line, and counts one more failure when it is above 12.
+``hsb_snp_answer_checker``, bound to ``hsb_top``, measures the answer time of
+every snoop as the interface specification defines it (Snoop answer time) and
+asserts the 12-cycle limit. It follows each snoop id from acceptance to its
+response and, for SnpRespData, to its last data beat, and counts the cycles in
+which that snoop's own response or beat waits on a low ready. It keeps the
+lines locked in the L1 from the lock updates of the maintenance pipeline and
+``grp_l1_unlock``, so it knows whether a snoop's line was locked when the snoop
+was accepted, or had a lock operation in ``m0`` or ``m1`` then.
+
+Only a snoop that is parked or Nacked is left out, and such a snoop must have
+met a line locked in that sense, or the test fails (a lock went ahead of an
+accepted snoop). Every other snoop is measured, whatever its line's state at
+acceptance. The assertion fires on a late answer, and also as soon as a snoop
+that the pipeline has answered goes past the limit without its answer having
+left, so a lost response fails too.
+
+Each test returns with its result the largest answer time, the number of
+snoops measured, the number accepted and the numbers parked and Nacked, for
+example ``snoop answer max 9 cycles (7 with outbound channels ready) over 812
+of 2046 snoops (120 parked, 105 nacked)``, where the second figure covers the
+snoops that saw no low ``m_srsp_ready`` or ``m_wdat_ready`` between their
+acceptance and their answer. A snoop still open when the test ends, or lost to a block reset,
+is only in the accepted count. The runner fails a test whose figure is above
+12 or whose result lacks it, adds a note to a failed test that brought none,
+and prints one line above the count line with both largest times over the
+run, the test that gave the first, the totals and the number of tests without
+a figure.
+The plusarg ``+snoop_trace`` prints the acceptance, pipeline results,
+response and data transfers of every snoop, and every lock update and unlock,
+with the block and the cycle, and every snoop answered late is printed with
+its id and time.
+
+The home node also prints, for every run, the largest time from acceptance to
+the first cycle in which a SnpResp or SnpRespData is offered, parked snoops
+included, and the largest among snoops whose outbound channels stayed ready,
+with the core, line and acceptance cycle of that snoop. These two figures are
+for diagnosis and are not held to the limit.
 
 Tests
 -----
@@ -567,13 +596,14 @@ more than four cycles in a row.
      - locks and groups of each core
 
 Both builds ran every reconfiguration test with the change sequence, the way
-walk and the ownership prefetches of this release, and all pass. The worst
+walk and the ownership prefetches of this release. All of them met their own
+checks, and each of them now fails the snoop answer assertion (see Status),
+so the change times below come from the runs before it. The worst
 figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
 the large build and 1,076, 1,026 and 1,022 cycles in the small build.
 ``reconfig_time_2`` missed the limit with 2,136 cycles for a way disable on
 core 2 until a waiting CompAck got a turn on the snoop response channel under
-backpressure. The largest snoop answer age that the snoop checker reported
-over these runs was 9 cycles.
+backpressure.
 
 Stress tests
 ~~~~~~~~~~~~
@@ -890,21 +920,19 @@ receives one log per test with the cover counts, ``--known`` names the
 known-failure list and ``--timeout`` limits each test in seconds. With the
 environment variable ``HSB_CONTINUE`` set, a run goes on past a design
 assertion so that the end-to-end checks are seen too, and the test still
-fails. ``HSB_TRACE`` prints the core-side port events to the log.
+fails. ``HSB_TRACE`` prints the core-side port events to the log, and the
+plusarg ``+snoop_trace`` prints the snoop events of every block.
 
 Status
 ------
 
-Both builds ran every test. Each binary was built and run from the repository
-root with the Makefile target and command below, where ``<tests>`` names the
-tests.
-
-.. code-block:: sh
-
-   make BUILD=build JOBS=2 build/top-large/hsb_tb
-   build/top-large/hsb_tb +verilator+rand+reset+2 --jobs 2 --log build/logs <tests>
-
-The small build uses ``build/top-small/hsb_tb`` in both lines.
+``make test JOBS=3`` ran once on this release, with the unit testbenches and
+every top-level test of both builds. The unit testbenches passed (31 and 14
+cases on each build). The top-level results are below. Every top-level
+failure was the answer-time assertion of the snoop answer checker, and no
+other check failed. The failing tests were then entered in
+``dv/tests/cases/known_failures.txt`` with their figures, so the same run now
+reports them as known.
 
 .. list-table::
    :header-rows: 1
@@ -914,13 +942,59 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - failed
      - known failures
    * - large, every test
-     - 67
-     - 0
+     - 25
+     - 42
      - 0
    * - small, every test
-     - 67
+     - 27
+     - 40
      - 0
-     - 0
+
+A test stops at its first design assertion, so the answer figures of a failed
+test cover only the snoops answered before that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, over every top-level test of ``make test``
+     - large
+     - small
+   * - snoops accepted
+     - 164,751
+     - 104,987
+   * - snoops measured (neither parked nor Nacked, answered before the test
+       ended)
+     - 158,806
+     - 99,643
+   * - parked, Nacked
+     - 3,469, 1,773
+     - 3,037, 1,617
+   * - largest answer time, cycles (limit 12)
+     - 13
+     - 13
+   * - largest among snoops whose outbound channels stayed ready
+     - 13
+     - 13
+   * - tests with a snoop answered late
+     - 42
+     - 40
+
+With the outbound channels ready throughout, snoops were answered late in
+``dr2_park_full``, ``way_disable_locked``, ``way_disable_locked_2``,
+``copy_stream_cold`` and ``fill_no_wb_buffer`` (large) and in
+``park_full_locked_set``, ``way_disable_locked``, ``way_disable_locked_2`` and
+``copy_stream_cold`` (small). These are runs of SnpRespData at the accepted
+rate. Three snoops in four cycles bring one and a half data beats a cycle
+against one beat out, and the acceptance threshold of the outbound data queue
+counts only the beats already queued, not those of snoops accepted and still
+in the pipeline. In ``random_mixed_3`` (large, run on until its end with
+``HSB_CONTINUE``) core 0 accepted a snoop to a dirty line while the data
+of six earlier snoops, twelve beats, was queued or on its way, and its last
+beat left 13 cycles after acceptance with both channels ready throughout. The
+other late answers include cycles in which responses or data beats of other
+snoops, CompAcks or write-backs waited on a low ready. The answer-time
+assertion was added in this release, so these tests passed before it under
+the earlier figure, which left out every snoop that met any backpressure.
 
 The DR5 tests make prefetches meet locked lines on purpose, so that some are
 Nacked and loads that joined them replay.
