@@ -39,6 +39,7 @@ module hsb_snp_answer_checker #(
 
   import "DPI-C" function void hsb_snoop_accepted();
   import "DPI-C" function void hsb_snoop_excluded(input int nacked);
+  import "DPI-C" function void hsb_snoop_late();
   import "DPI-C" function void hsb_snoop_answer(
     input int cycles,
     input int ready
@@ -99,30 +100,20 @@ module hsb_snp_answer_checker #(
   assert property (@(posedge clk) disable iff (rst) !(lock_event && !unlock && shadow_full))
   else $error("hsb_snp: more locked lines than a group holds");
 
-  // per snoop id, from acceptance to the answer
-  logic        pending    [SNOOP_IDS];
-  logic        resolved   [SNOOP_IDS];
-  logic        response_in[SNOOP_IDS];
-  logic        data_due   [SNOOP_IDS];
-  logic        data_in    [SNOOP_IDS];
-  logic        late       [SNOOP_IDS];
-  logic        locked_in  [SNOOP_IDS];
-  logic        ready      [SNOOP_IDS];
-  logic [15:0] age        [SNOOP_IDS];
-  logic [15:0] held       [SNOOP_IDS];
+  // per snoop id, from acceptance to the response
+  logic        pending  [SNOOP_IDS];
+  logic        resolved [SNOOP_IDS];
+  logic        late     [SNOOP_IDS];
+  logic        locked_in[SNOOP_IDS];
+  logic        ready    [SNOOP_IDS];
+  logic [15:0] age      [SNOOP_IDS];
+  logic [15:0] held     [SNOOP_IDS];
 
-  // The answer is the response, or for SnpRespData the later of the response and the last data
-  // beat. Only cycles in which this snoop's own response or data beat was shown and not taken
-  // are taken off; time spent queued behind other traffic counts.
+  // The answer is the response transfer. Its data beats may go before or after it, and only the
+  // cycles in which this snoop's own response or beat was offered and not taken before then are
+  // taken off, so time queued behind other traffic counts.
   function automatic logic answered(input int id);
-    logic response_done;
-    logic with_data;
-    logic data_done;
-    response_done = response_in[id] || (response_fire && m_srsp_id == SNOOP_ID_BITS'(id));
-    with_data = data_due[id] || (response_fire && m_srsp_id == SNOOP_ID_BITS'(id) &&
-        m_srsp_opcode == `HSB_SRSP_RESP_DATA);
-    data_done = data_in[id] || (data_last_fire && m_wdat_id == SNOOP_ID_BITS'(id));
-    return pending[id] && response_done && (!with_data || data_done);
+    return pending[id] && response_fire && m_srsp_id == SNOOP_ID_BITS'(id);
   endfunction
 
   logic                           accept_last_reg;
@@ -136,33 +127,17 @@ module hsb_snp_answer_checker #(
     accept_line_reg <= m_snp_line;
   end
 
-  logic answer_late;
-  logic running_late;
-
-  always_comb begin
-    answer_late  = 1'b0;
-    running_late = 1'b0;
-    for (int id = 0; id < SNOOP_IDS; id++) begin
-      if (pending[id] && !late[id] && age[id] - held[id] > 16'(ANSWER_LIMIT)) begin
-        if (answered(id)) answer_late = 1'b1;
-        else if (resolved[id]) running_late = 1'b1;
-      end
-    end
-  end
-
+  // a late snoop is counted once, when answered or when it passes the limit unanswered
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int id = 0; id < SNOOP_IDS; id++) begin
-        pending[id]     <= 1'b0;
-        resolved[id]    <= 1'b0;
-        response_in[id] <= 1'b0;
-        data_due[id]    <= 1'b0;
-        data_in[id]     <= 1'b0;
-        late[id]        <= 1'b0;
-        locked_in[id]   <= 1'b0;
-        ready[id]       <= 1'b0;
-        age[id]         <= 16'd0;
-        held[id]        <= 16'd0;
+        pending[id]   <= 1'b0;
+        resolved[id]  <= 1'b0;
+        late[id]      <= 1'b0;
+        locked_in[id] <= 1'b0;
+        ready[id]     <= 1'b0;
+        age[id]       <= 16'd0;
+        held[id]      <= 16'd0;
       end
     end else begin
       for (int id = 0; id < SNOOP_IDS; id++) begin
@@ -170,24 +145,22 @@ module hsb_snp_answer_checker #(
           if (answered(id)) begin
             hsb_snoop_answer(int'(16'(age[id] - held[id])), int'(ready[id]));
             pending[id] <= 1'b0;
-            if (age[id] - held[id] > 16'(ANSWER_LIMIT))
+            if (age[id] - held[id] > 16'(ANSWER_LIMIT)) begin
               $display("%m: snoop id %0d answered after %0d cycles", id, age[id] - held[id]);
+              if (!late[id]) hsb_snoop_late();
+            end
+          end else if (!late[id] && resolved[id] && age[id] - held[id] > 16'(ANSWER_LIMIT)) begin
+            $display("%m: snoop id %0d not answered after %0d cycles", id, age[id] - held[id]);
+            hsb_snoop_late();
+            late[id] <= 1'b1;
           end
           if (!m_srsp_ready || !m_wdat_ready) ready[id] <= 1'b0;
           if (age[id] != COUNT_TOP) age[id] <= age[id] + 16'd1;
           if ((response_stall && m_srsp_id == SNOOP_ID_BITS'(id)) ||
               (data_stall && m_wdat_id == SNOOP_ID_BITS'(id)))
             held[id] <= held[id] + 16'd1;
-          if (age[id] - held[id] > 16'(ANSWER_LIMIT) && resolved[id]) late[id] <= 1'b1;
         end
       end
-
-      // own transfers
-      if (response_fire && pending[m_srsp_id]) begin
-        response_in[m_srsp_id] <= 1'b1;
-        if (m_srsp_opcode == `HSB_SRSP_RESP_DATA) data_due[m_srsp_id] <= 1'b1;
-      end
-      if (data_last_fire && pending[m_wdat_id]) data_in[m_wdat_id] <= 1'b1;
 
       // a snoop parked or nacked on a line locked at its acceptance is left out
       if (result_first && pending[l1_snp_res_id]) begin
@@ -205,16 +178,13 @@ module hsb_snp_answer_checker #(
 
       if (accept) begin
         hsb_snoop_accepted();
-        pending[m_snp_id]     <= 1'b1;
-        resolved[m_snp_id]    <= 1'b0;
-        response_in[m_snp_id] <= 1'b0;
-        data_due[m_snp_id]    <= 1'b0;
-        data_in[m_snp_id]     <= 1'b0;
-        late[m_snp_id]        <= 1'b0;
-        locked_in[m_snp_id]   <= accept_locked || (lock_event && lock_line == m_snp_line);
-        ready[m_snp_id]       <= 1'b1;
-        age[m_snp_id]         <= 16'd1;
-        held[m_snp_id]        <= 16'd0;
+        pending[m_snp_id]   <= 1'b1;
+        resolved[m_snp_id]  <= 1'b0;
+        late[m_snp_id]      <= 1'b0;
+        locked_in[m_snp_id] <= accept_locked || (lock_event && lock_line == m_snp_line);
+        ready[m_snp_id]     <= 1'b1;
+        age[m_snp_id]       <= 16'd1;
+        held[m_snp_id]      <= 16'd0;
       end
     end
   end
@@ -265,10 +235,6 @@ module hsb_snp_answer_checker #(
   assert property (@(posedge clk) disable iff (rst)
       result_first && result_locked && pending[l1_snp_res_id] |-> locked_in[l1_snp_res_id])
   else $error("hsb_snp: snoop parked or nacked on a line locked after its acceptance");
-
-  a_answer_time :
-  assert property (@(posedge clk) disable iff (rst) !answer_late && !running_late)
-  else $error("hsb_snp: snoop to an unlocked line not answered within %0d cycles", ANSWER_LIMIT);
 
   c_answer_with_data :
   cover property (@(posedge clk) disable iff (rst) data_last_fire);

@@ -15,6 +15,8 @@ void hsb_snoop_excluded(int nacked) {
   else snoop_answer_figure.parked++;
 }
 
+void hsb_snoop_late() { snoop_answer_figure.late++; }
+
 void hsb_snoop_answer(int cycles, int ready) {
   SnoopAnswerFigure& figure = snoop_answer_figure;
   figure.largest = std::max(figure.largest, static_cast<uint64_t>(cycles));

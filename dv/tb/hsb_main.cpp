@@ -22,6 +22,7 @@
 namespace {
 
 constexpr uint64_t kSnoopAnswerLimit = 12;
+const std::string kAnswerOnlyTag = "snoop-answer:";
 
 struct Running {
   pid_t pid;
@@ -84,7 +85,7 @@ int run_child(const TestCase& test, const std::string& log_path, int fd) {
   text += "; snoop answer max " + std::to_string(answers.largest) + " cycles (" + std::to_string(answers.largest_ready) +
           " with outbound channels ready) over " + std::to_string(answers.count) +
           " of " + std::to_string(answers.accepted) + " snoops (" + std::to_string(answers.parked) + " parked, " +
-          std::to_string(answers.nacked) + " nacked)";
+          std::to_string(answers.nacked) + " nacked), " + std::to_string(answers.late) + " late";
   if (write(fd, text.data(), text.size()) < 0) return 2;
   close(fd);
   return pass ? 0 : 1;
@@ -154,6 +155,7 @@ int main(int argc, char** argv) {
   SnoopAnswerFigure run_answers;
   std::string snoop_answer_test;
   int without_figure = 0;
+  int late_tests = 0;
   size_t next = 0;
   std::vector<Running> running;
   auto report = [&](const Running& run, const std::string& given) {
@@ -163,17 +165,20 @@ int main(int argc, char** argv) {
     static const std::string kSnoopKey = "; snoop answer max ";
     size_t at = result.rfind(kSnoopKey);
     SnoopAnswerFigure answers;
-    unsigned long long fields[6] = {0, 0, 0, 0, 0, 0};
+    unsigned long long fields[7] = {0, 0, 0, 0, 0, 0, 0};
+    bool answer_only = false;
     if (at != std::string::npos &&
         std::sscanf(result.c_str() + at + kSnoopKey.size(),
-                    "%llu cycles (%llu with outbound channels ready) over %llu of %llu snoops (%llu parked, %llu nacked)",
-                    &fields[0], &fields[1], &fields[2], &fields[3], &fields[4], &fields[5]) == 6) {
+                    "%llu cycles (%llu with outbound channels ready) over %llu of %llu snoops (%llu parked, %llu nacked), "
+                    "%llu late",
+                    &fields[0], &fields[1], &fields[2], &fields[3], &fields[4], &fields[5], &fields[6]) == 7) {
       answers.largest = fields[0];
       answers.largest_ready = fields[1];
       answers.count = fields[2];
       answers.accepted = fields[3];
       answers.parked = fields[4];
       answers.nacked = fields[5];
+      answers.late = fields[6];
       if (answers.largest > run_answers.largest || snoop_answer_test.empty()) snoop_answer_test = run.name;
       run_answers.largest = std::max(run_answers.largest, answers.largest);
       run_answers.largest_ready = std::max(run_answers.largest_ready, answers.largest_ready);
@@ -181,9 +186,14 @@ int main(int argc, char** argv) {
       run_answers.accepted += answers.accepted;
       run_answers.parked += answers.parked;
       run_answers.nacked += answers.nacked;
-      if (answers.largest > kSnoopAnswerLimit && result.rfind("PASS", 0) == 0)
+      run_answers.late += answers.late;
+      bool answer_late = answers.largest > kSnoopAnswerLimit || answers.late > 0;
+      if (answer_late) late_tests++;
+      if (answer_late && result.rfind("PASS", 0) == 0) {
+        answer_only = true;
         result = "FAIL snoop answer " + std::to_string(answers.largest) + " cycles, above " +
                  std::to_string(kSnoopAnswerLimit) + ": " + result.substr(5);
+      }
     } else {
       without_figure++;
       if (result.rfind("PASS", 0) == 0)
@@ -196,13 +206,14 @@ int main(int argc, char** argv) {
     if (pass) {
       passed++;
       std::cout << "PASS " << run.name << " (seed " << run.seed << "): " << detail << std::endl;
-    } else if (known.count(run.name)) {
+    } else if (known.count(run.name) && (answer_only || known[run.name].rfind(kAnswerOnlyTag, 0) != 0)) {
       known_failed++;
       std::cout << "KNOWN " << run.name << " (seed " << run.seed << "): " << detail << " [known: " << known[run.name] << "]"
                 << std::endl;
     } else {
       failed++;
-      std::cout << "FAIL " << run.name << " (seed " << run.seed << "): " << detail << std::endl;
+      std::string note = known.count(run.name) ? " [known for its snoop answer figure only]" : "";
+      std::cout << "FAIL " << run.name << " (seed " << run.seed << "): " << detail << note << std::endl;
     }
   };
   while (next < tests.size() || !running.empty()) {
@@ -256,7 +267,8 @@ int main(int argc, char** argv) {
             << kSnoopAnswerLimit << (snoop_answer_test.empty() ? "" : ", in " + snoop_answer_test) << "), "
             << run_answers.largest_ready << " with outbound channels ready, "
             << run_answers.count << " of " << run_answers.accepted << " snoops measured, " << run_answers.parked
-            << " parked, " << run_answers.nacked << " nacked, " << without_figure << " tests without a figure"
+            << " parked, " << run_answers.nacked << " nacked, " << run_answers.late << " late in " << late_tests
+            << " tests, " << without_figure << " tests without a figure"
             << std::endl;
   if (known_failed) std::cout << known_failed << " known failures" << std::endl;
   std::cout << passed << " passed, " << failed << " failed" << std::endl;

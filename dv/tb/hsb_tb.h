@@ -624,7 +624,8 @@ std::vector<TestCase> stress_tests();
 std::vector<TestCase> mutant_tests();
 
 // snoop answer times from the bound answer checker; count covers the snoops that were neither parked
-// nor nacked and were answered before the run ended, largest_ready those that never saw a low ready
+// nor nacked and were answered before the run ended, largest_ready those that never saw a low ready,
+// late those answered or still waiting past the limit
 struct SnoopAnswerFigure {
   uint64_t largest = 0;
   uint64_t largest_ready = 0;
@@ -632,6 +633,7 @@ struct SnoopAnswerFigure {
   uint64_t accepted = 0;
   uint64_t parked = 0;
   uint64_t nacked = 0;
+  uint64_t late = 0;
 };
 extern SnoopAnswerFigure snoop_answer_figure;
 
