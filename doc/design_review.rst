@@ -95,9 +95,10 @@ cover is not yet in the suite says so.
      - One fixed acceptance rule (three in four cycles, none above the
        outbound-queue threshold); no operation waits inside the pipeline.
      - top-level ``dr9_snoop_rate`` at the highest accepted snoop rate;
-       latency assertion in the snoop checker on every run; ``dr9_walk_snoops``
-       during walks; the pipeline model finds the deadlock when a walk step
-       may wait inside the pipeline and none with the reservation rule
+       answer-time check of the snoop answer checker on every run;
+       ``dr9_walk_snoops`` during walks; the pipeline model finds the
+       deadlock when a walk step may wait inside the pipeline and none with
+       the reservation rule
    * - DR10
      - Harts share many lines; each lock phase misses line after line on the
        one reserved MSHR and the drain takes too long.

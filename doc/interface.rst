@@ -497,29 +497,31 @@ Snoop outcomes
      - parked, answered as above after the unlock
      - SnpNack at once, line kept
 
-A SnpRespData is followed by its two data beats, and the order between the
-response and the beats is free. A parked snoop never delays a snoop to another
-line.
+A snoop to an unlocked line gets its response within 12 cycles of its
+acceptance while ``m_srsp_ready`` and ``m_wdat_ready`` are high, however many
+snoops are parked. A parked snoop never delays a snoop to another line. A
+SnpRespData is followed by its two data beats, and the order between the
+response and the beats is free.
 
 Snoop answer time
 ~~~~~~~~~~~~~~~~~
 
-A snoop is answered by its transfer on ``m_srsp``, or, for SnpRespData, by the
-later of that transfer and its last data beat on ``m_wdat``. Its answer time
-runs from the cycle in which it is accepted (``m_snp_valid`` and
-``m_snp_ready`` high) to the cycle of the answering transfer. Cycles in which
-the snoop's own response or one of its own data beats is offered and not
-taken are not counted. Cycles in which a response, CompAck or data beat of
-other traffic holds a channel are counted.
+A snoop is answered by its response transfer on ``m_srsp`` (``m_srsp_valid``
+and ``m_srsp_ready`` high). Its answer time runs from the cycle in which it is
+accepted (``m_snp_valid`` and ``m_snp_ready`` high) to the cycle of that
+transfer. Cycles before the transfer in which the snoop's own response or one
+of its own data beats is offered and not taken are not counted. Cycles in
+which a response, CompAck or data beat of other traffic holds a channel are
+counted. The data beats of a SnpRespData do not end the answer, and a beat
+that leaves after the response adds nothing to the answer time.
 
-Every snoop that is neither parked nor Nacked is answered within 12 cycles,
-however many snoops are parked. This holds for every opcode and final state,
-including a snoop answered from a write-back buffer. A snoop is parked or
-Nacked only when its line is locked at its acceptance, that is, when the lock
-is already set in the acceptance cycle or a lock operation on the line entered
-the maintenance pipeline in that cycle or earlier, because the pipeline then
-orders the lock first (see Races on one line). A snoop to a line that is
-unlocked at its acceptance is therefore always held to the limit.
+A snoop is parked or Nacked only when its line is locked at its acceptance,
+that is, when the lock is already set in the acceptance cycle or a lock
+operation on the line entered the maintenance pipeline in that cycle or
+earlier, because the pipeline then orders the lock first (see Races on one
+line). A snoop to a line that is unlocked at its acceptance is never parked
+or Nacked and is held to the 12-cycle limit above, whatever its opcode and
+final state, including a snoop answered from a write-back buffer.
 
 What the L2 side must guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

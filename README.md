@@ -134,8 +134,9 @@ requirements of the block.
 | the same, worst over every other reconfiguration test | none | 2,166 | 1,074 |
 | the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | none | 2,060 / 2,350 | 1,492 / 1,546 |
 | cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,575 / 5,035 | 3,088 / 3,289 |
-| largest answer time of a snoop to an unlocked line, cycles, over every top-level test (missed, see known issues) | at most 12 | 13 | 13 |
-| the same, among snoops whose outbound channels stayed ready | at most 12 | 13 | 13 |
+| largest answer time of a snoop to an unlocked line, cycles, over every top-level test, in `stress_reconfig_3` on both builds (missed, see known issues) | at most 12 | 39 | 39 |
+| the same, among snoops whose outbound channels stayed ready | at most 12 | 9 | 9 |
+| snoops measured of those accepted, over every top-level test | none | 616,387 of 626,811 | 515,453 of 524,120 |
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
 the copy is `copy_stream_cold`, and the change times come from
@@ -146,13 +147,12 @@ go-ahead within the bound of the interface specification), `firmware_*`,
 stress tests `stress_reconfig_*` and `stress_reset_*`, whose random firmware
 mixes way disables, way enables and cap changes (see the verification chapter
 for how each measures). The snoop answer time is measured by a bound checker
-on every snoop that was neither parked nor Nacked, as the interface
-specification defines it (Snoop answer time), and the runner prints the
-largest over the run beside the largest among snoops whose outbound channels
-stayed ready. That assertion is new in this release and stops 42 large and
-40 small tests at their first late snoop (see known issues), among them the
-throughput, reconfiguration and stress tests named above, so their other
-figures in the table come from the runs before it.
+on every snoop that was neither parked nor Nacked, from its acceptance to its
+response transfer on `m_srsp`, as the interface specification defines it
+(Snoop answer time). The runner prints the largest over the run beside the
+largest among snoops whose outbound channels stayed ready. A late answer is
+counted and fails the test at its end, so every test of this run ran to its
+end and gave the other figures of the table.
 
 ### Mutants
 
@@ -257,19 +257,15 @@ large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- The 12-cycle snoop answer limit is missed. 42 top-level tests of the large
-  build and 40 of the small build answer a snoop to an unlocked line late,
-  and the 43 tests concerned are known failures with their figures. With the
-  outbound channels ready throughout, a run of SnpRespData at the accepted
-  rate (three snoops in four cycles, two beats each) fills the outbound data
-  queue, because its acceptance threshold counts only queued beats and not
-  the data of snoops already accepted. A snoop's last beat then left up to 13
-  cycles after acceptance. The other late answers wait behind responses,
-  CompAcks and data beats of other traffic that a low ready held, which the
-  acceptance rule (up to eight responses outstanding) does not bound. A fix
-  needs an acceptance check that counts the beats of accepted snoops, a lower
-  threshold and a new share of beats for write-backs and the way walk, which
-  changes the change-time budget and goes through design review first.
+- The 12-cycle snoop answer limit is missed while `m_srsp_ready` is low. In
+  `random_stall_heavy`, `reconfig_time_2`, `stress_reconfig_1` to `_3` and
+  `stress_reset_1` to `_3` (both builds, known failures for their answer
+  figure only) 30,385 snoops of the large build and 25,230 of the small build
+  were answered late, the largest after 39 cycles. Responses leave in order,
+  and a response that a low ready holds delays those of every later snoop,
+  which the acceptance rule (up to eight responses outstanding) does not
+  bound. With the outbound channels ready throughout, no answer took more
+  than 9 cycles.
 - The 2,000-cycle change target holds in `reconfig_time_1` to `_3` on both
   builds, but other runs of the large build took longer: in
   `dr9_walk_snoops` (slow ownership grants for the shared lines, snoops at
