@@ -214,17 +214,57 @@ The following are checked in every run:
 * a watchdog: a run fails when no instruction retires and no firmware access
   completes for 20,000 cycles
 
-The largest number of cycles from snoop acceptance to its SnpResp or
-SnpRespData is printed for every run, together with the largest among snoops
-whose outbound channels stayed ready. The 12-cycle limit itself is asserted
-by the design's own checker.
+Snoop answer time
+~~~~~~~~~~~~~~~~~
 
-The bound snoop checker also reports, through a DPI-C call, the age at its
-response of every snoop that the 12-cycle assertion covers, which is every
-snoop that was neither parked nor excused by a low ``m_srsp_ready``. Each test
-returns the largest age and the number of such snoops with its result. The
-runner fails a test whose result lacks them, prints the largest age over the
-run above the count line, and counts one more failure when it is above 12.
+``hsb_snp_answer_checker``, bound to ``hsb_top``, measures the answer time of
+every snoop as the interface specification defines it (Snoop answer time). It
+follows each snoop id from acceptance to its response transfer on ``m_srsp``
+and takes off the cycles before that transfer in which the snoop's own
+response or one of its own data beats was offered and not taken. Cycles in
+which other traffic waited on a low ready are counted, so the check also holds
+the 12-cycle limit in periods of backpressure, which the interface limit alone
+does not. It keeps the lines locked in the L1 from the lock updates of the
+maintenance pipeline and ``grp_l1_unlock``, so it knows whether a snoop's line
+was locked when the snoop was accepted, or had a lock operation in ``m0`` or
+``m1`` then.
+
+Only a snoop that is parked or Nacked is left out, and such a snoop must have
+met a line locked in that sense, or the assertion ``a_lock_order`` fails the
+test. Every other snoop is measured, whatever its line's state at acceptance.
+
+A late answer does not stop the simulation. The checker counts a snoop as late
+once, either when its response leaves after more than 12 cycles or when the
+pipeline has answered it and 12 cycles have passed without the response, so a
+lost response is counted too. Each test returns with its result the largest
+answer time, the number of snoops measured, the number accepted, the numbers
+parked and Nacked and the number late, for example ``snoop answer max 9
+cycles (7 with outbound channels ready) over 812 of 2046 snoops (120 parked,
+105 nacked), 0 late``. The second figure covers the snoops that saw no low
+``m_srsp_ready`` or ``m_wdat_ready`` between their acceptance and their
+response. A snoop still open when the test ends, or lost to a block reset, is
+only in the accepted count.
+
+The runner fails a test whose largest answer time is above 12, that has a late
+snoop or whose result lacks the figure. A test that is listed in the known
+failures with a reason that begins with ``snoop-answer:`` is reported as known
+only when every other check of the test passed and only the answer figure
+failed. Any other failure of such a test is a failure. Other listed tests are
+reported as known whatever made them fail. Above the count line the runner
+prints both largest times over the run, the test that gave the first, the
+totals, the number of late snoops and of tests with one, and the number of
+tests without a figure.
+
+The plusarg ``+snoop_trace`` prints the acceptance, pipeline results,
+response and data transfers of every snoop, and every lock update and unlock,
+with the block and the cycle. Every late snoop is printed with its id and
+time.
+
+The home node also prints, for every run, the largest time from acceptance to
+the first cycle in which a SnpResp or SnpRespData is offered, parked snoops
+included, and the largest among snoops whose outbound channels stayed ready,
+with the core, line and acceptance cycle of that snoop. These two figures are
+for diagnosis and are not held to the limit.
 
 Tests
 -----
@@ -567,13 +607,13 @@ more than four cycles in a row.
      - locks and groups of each core
 
 Both builds ran every reconfiguration test with the change sequence, the way
-walk and the ownership prefetches of this release, and all pass. The worst
-figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
+walk and the ownership prefetches of this release, and all of them met their
+own checks. ``reconfig_time_2`` is a known failure for its snoop answer figure
+only (see Status). The worst figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
 the large build and 1,076, 1,026 and 1,022 cycles in the small build.
 ``reconfig_time_2`` missed the limit with 2,136 cycles for a way disable on
 core 2 until a waiting CompAck got a turn on the snoop response channel under
-backpressure. The largest snoop answer age that the snoop checker reported
-over these runs was 9 cycles.
+backpressure.
 
 Stress tests
 ~~~~~~~~~~~~
@@ -960,21 +1000,18 @@ receives one log per test with the cover counts, ``--known`` names the
 known-failure list and ``--timeout`` limits each test in seconds. With the
 environment variable ``HSB_CONTINUE`` set, a run goes on past a design
 assertion so that the end-to-end checks are seen too, and the test still
-fails. ``HSB_TRACE`` prints the core-side port events to the log.
+fails. ``HSB_TRACE`` prints the core-side port events to the log, and the
+plusarg ``+snoop_trace`` prints the snoop events of every block.
 
 Status
 ------
 
-Both builds ran every test. Each binary was built and run from the repository
-root with the Makefile target and command below, where ``<tests>`` names the
-tests.
-
-.. code-block:: sh
-
-   make BUILD=build JOBS=2 build/top-large/hsb_tb
-   build/top-large/hsb_tb +verilator+rand+reset+2 --jobs 2 --log build/logs <tests>
-
-The small build uses ``build/top-small/hsb_tb`` in both lines.
+``make test JOBS=3`` ran once on this release, with the unit testbenches and
+every top-level test of both builds. The unit testbenches passed (31 and 14
+cases on each build). The top-level results are below. Every check other than
+the snoop answer figure passed in every top-level test, and the eight known
+failures are listed in ``dv/tests/cases/known_failures.txt`` for their answer
+figure only.
 
 .. list-table::
    :header-rows: 1
@@ -984,13 +1021,55 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - failed
      - known failures
    * - large, every test
-     - 67
+     - 59
      - 0
-     - 0
+     - 8
    * - small, every test
-     - 67
+     - 59
      - 0
-     - 0
+     - 8
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, over every top-level test of ``make test``
+     - large
+     - small
+   * - snoops accepted
+     - 626,811
+     - 524,120
+   * - snoops measured (neither parked nor Nacked, answered before the test
+       ended)
+     - 616,387
+     - 515,453
+   * - parked, Nacked
+     - 7,146, 3,210
+     - 5,914, 2,683
+   * - largest answer time, cycles (limit 12)
+     - 39 (``stress_reconfig_3``)
+     - 39 (``stress_reconfig_3``)
+   * - largest among snoops whose outbound channels stayed ready
+     - 9
+     - 9
+   * - snoops answered late
+     - 30,385
+     - 25,230
+   * - tests with a snoop answered late
+     - 8
+     - 8
+
+The same eight tests answer late on both builds: ``random_stall_heavy``,
+``reconfig_time_2``, ``stress_reconfig_1`` to ``_3`` and ``stress_reset_1`` to
+``_3``. All of them hold ``m_srsp_ready`` low for long stretches, and no snoop
+whose outbound channels stayed ready took more than 9 cycles. The worst snoop
+of ``stress_reconfig_3`` and of ``random_stall_heavy`` (large) was traced with
+``+snoop_trace``. Both were plain SnpResp with no data, resolved by the
+pipeline within three cycles of acceptance, whose response then waited in the
+response queue behind six or seven responses of earlier snoops while a low
+``m_srsp_ready`` held the oldest of them (18 cycles in one case). Their own
+response was offered for at most one cycle before it was taken, so nearly all
+of the time is counted. The acceptance rule, which allows up to eight
+responses outstanding, does not bound that wait.
 
 The DR5 tests make prefetches meet locked lines on purpose, so that some are
 Nacked and loads that joined them replay.
