@@ -15,6 +15,7 @@ rtl/hsb_l1_data.v
 rtl/hsb_l1_state.v
 rtl/hsb_l1_repl.v
 rtl/hsb_l1_walk.v
+rtl/hsb_l1_guard.v
 rtl/hsb_l1_pipe.v
 rtl/hsb_l1.v
 rtl/hsb_mshr_arb.v

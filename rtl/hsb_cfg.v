@@ -35,15 +35,18 @@ module hsb_cfg #(
     output wire [                15:0] cfg_drain_timer,
     output wire [$clog2(SB_ENTRIES):0] cfg_watermark,
     output wire [         L1_WAYS-1:0] cfg_way_enable,
+    output wire [         L1_WAYS-1:0] cfg_fill_enable,
     output wire [                 3:0] cfg_rank_bits,
     output wire [      EPOCH_BITS-1:0] cfg_epoch,
     output wire                        cfg_seal_req,
     output wire                        cfg_lock_hold,
     output wire                        cfg_walk_valid,
     output wire [ $clog2(L1_WAYS)-1:0] cfg_walk_way,
+    output wire                        cfg_old_epoch,
 
     // change progress
     input wire sb_old_epoch,
+    input wire l1_walk_walked,
     input wire l1_walk_done,
 
     // events and errors
@@ -92,11 +95,6 @@ module hsb_cfg #(
   localparam STATUS_ERROR = 3;
   localparam WAY_BITS = $clog2(L1_WAYS);
 
-  // change sequence
-  localparam [1:0] CHANGE_IDLE = 2'd0;
-  localparam [1:0] CHANGE_DRAIN = 2'd1;
-  localparam [1:0] CHANGE_WALK = 2'd2;
-
   integer lane;
   integer index;
 
@@ -109,9 +107,11 @@ module hsb_cfg #(
   reg [3:0] rank_bits_reg;
   reg [L1_WAYS-1:0] way_active_reg;
   reg [EPOCH_BITS-1:0] epoch_reg;
-  reg [1:0] change_state_reg;
+  reg busy_reg;
+  reg drained_reg;
+  reg walked_reg;
   reg change_done_reg;
-  reg walk_needed_reg;
+  reg cap_written_reg;
   reg walk_valid_reg;
   reg [WAY_BITS-1:0] walk_way_reg;
   reg error_reg;
@@ -144,7 +144,7 @@ module hsb_cfg #(
     end
   endfunction
 
-  wire busy = change_state_reg != CHANGE_IDLE;
+  wire busy = busy_reg;
   wire [L1_WAYS-1:0] way_write_value = s_apb_pwdata[L1_WAYS-1:0];
   wire [L1_WAYS-1:0] way_dropped = way_enable_reg & ~way_write_value;
   wire ways_dropped_many = (way_dropped & (way_dropped - 1'b1)) != {L1_WAYS{1'b0}};
@@ -194,9 +194,19 @@ module hsb_cfg #(
         refused   = busy || s_apb_pwdata[3:0] < RANK_CAP_MIN || s_apb_pwdata[3:0] > RANK_CAP_MAX;
         read_data = {28'd0, rank_cap_reg};
       end
-      `HSB_REG_CONTROL: refused = busy && s_apb_pwdata[0];
+      `HSB_REG_CONTROL: refused = (busy || !cap_written_reg) && s_apb_pwdata[0];
       `HSB_REG_STATUS:
-      read_data = {20'd0, rank_bits_reg, 4'd0, error_reg, narrow_reg, change_done_reg, busy};
+      read_data = {
+        20'd0,
+        rank_bits_reg,
+        2'd0,
+        walked_reg,
+        drained_reg,
+        error_reg,
+        narrow_reg,
+        change_done_reg,
+        busy
+      };
       `HSB_REG_EPOCH: begin
         read_only = 1'b1;
         read_data = {{(32 - EPOCH_BITS) {1'b0}}, epoch_reg};
@@ -261,33 +271,41 @@ module hsb_cfg #(
   reg [3:0] rank_target_reg;
 
   // change sequence
-  wire drained = change_state_reg == CHANGE_DRAIN && !sb_old_epoch;
-  wire walk_end = change_state_reg == CHANGE_WALK && l1_walk_done;
+  wire way_dropped_any = way_dropped != {L1_WAYS{1'b0}};
+  wire drained = busy && !drained_reg && !sb_old_epoch;
+  wire change_end = busy && drained_reg && (walk_valid_reg ? l1_walk_done : walked_reg);
 
   always @(posedge clk) begin
     if (rst) begin
-      way_enable_reg   <= {L1_WAYS{1'b1}};
-      rank_cap_reg     <= RANK_CAP_MAX;
-      rank_target_reg  <= RANK_CAP_MAX;
-      way_active_reg   <= {L1_WAYS{1'b1}};
-      rank_bits_reg    <= RANK_CAP_MAX;
-      narrow_reg       <= 1'b1;
-      epoch_reg        <= {EPOCH_BITS{1'b0}};
-      change_state_reg <= CHANGE_IDLE;
-      change_done_reg  <= 1'b0;
-      walk_needed_reg  <= 1'b0;
-      walk_valid_reg   <= 1'b0;
-      walk_way_reg     <= {WAY_BITS{1'b0}};
+      way_enable_reg  <= {L1_WAYS{1'b1}};
+      rank_cap_reg    <= RANK_CAP_MAX;
+      rank_target_reg <= RANK_CAP_MAX;
+      way_active_reg  <= {L1_WAYS{1'b1}};
+      rank_bits_reg   <= RANK_CAP_MAX;
+      narrow_reg      <= 1'b1;
+      epoch_reg       <= {EPOCH_BITS{1'b0}};
+      busy_reg        <= 1'b0;
+      drained_reg     <= 1'b0;
+      walked_reg      <= 1'b0;
+      change_done_reg <= 1'b0;
+      cap_written_reg <= 1'b0;
+      walk_valid_reg  <= 1'b0;
+      walk_way_reg    <= {WAY_BITS{1'b0}};
     end else begin
+      if (cap_write) cap_written_reg <= 1'b1;
+
+      // the walk starts in the cycle after the write, alongside the drain
       if (change_start) begin
-        way_enable_reg   <= way_enable_next;
-        rank_cap_reg     <= rank_cap_next;
-        rank_target_reg  <= rank_target_next;
-        epoch_reg        <= epoch_reg + 1'b1;
-        change_state_reg <= CHANGE_DRAIN;
-        change_done_reg  <= 1'b0;
-        walk_needed_reg  <= way_write && way_dropped != {L1_WAYS{1'b0}};
-        walk_way_reg     <= way_index(way_dropped);
+        way_enable_reg  <= way_enable_next;
+        rank_cap_reg    <= rank_cap_next;
+        rank_target_reg <= rank_target_next;
+        epoch_reg       <= epoch_reg + 1'b1;
+        busy_reg        <= 1'b1;
+        drained_reg     <= 1'b0;
+        walked_reg      <= !(way_write && way_dropped_any);
+        change_done_reg <= 1'b0;
+        walk_valid_reg  <= way_write && way_dropped_any;
+        walk_way_reg    <= way_index(way_dropped);
       end
 
       if (change_start && rank_target_next != rank_bits_reg) narrow_reg <= 1'b1;
@@ -295,21 +313,18 @@ module hsb_cfg #(
 
       // the new mask and modulus apply once no old-epoch entry is left
       if (drained) begin
+        drained_reg    <= 1'b1;
         way_active_reg <= way_enable_reg;
         rank_bits_reg  <= rank_target_reg;
-        if (walk_needed_reg) begin
-          change_state_reg <= CHANGE_WALK;
-          walk_valid_reg   <= 1'b1;
-        end else begin
-          change_state_reg <= CHANGE_IDLE;
-          change_done_reg  <= 1'b1;
-        end
       end
 
-      if (walk_end) begin
-        change_state_reg <= CHANGE_IDLE;
-        change_done_reg  <= 1'b1;
-        walk_valid_reg   <= 1'b0;
+      if (busy && walk_valid_reg && l1_walk_walked) walked_reg <= 1'b1;
+
+      if (change_end) begin
+        busy_reg        <= 1'b0;
+        walked_reg      <= 1'b1;
+        change_done_reg <= 1'b1;
+        walk_valid_reg  <= 1'b0;
       end
     end
   end
@@ -347,11 +362,13 @@ module hsb_cfg #(
   assign cfg_drain_timer = drain_timer_reg;
   assign cfg_watermark = watermark_reg;
   assign cfg_way_enable = way_active_reg;
+  assign cfg_fill_enable = way_active_reg & way_enable_reg;
   assign cfg_rank_bits = rank_bits_reg;
   assign cfg_epoch = epoch_reg;
   assign cfg_seal_req = seal_req_reg;
   assign cfg_lock_hold = busy;
   assign cfg_walk_valid = walk_valid_reg;
   assign cfg_walk_way = walk_way_reg;
+  assign cfg_old_epoch = busy && !drained_reg;
 
 endmodule

@@ -61,6 +61,12 @@ module hsb_grp #(
     input  wire [                    7:0] l1_rdata_tag,
     input  wire [`HSB_LINE_DATA_BITS-1:0] l1_rdata,
 
+    // lines of the head and next group, for the way walk and the victim choice
+    output wire [                    GROUP_LINES-1:0] grp_l1_head_valid,
+    output wire [GROUP_LINES*`HSB_LINE_ADDR_BITS-1:0] grp_l1_head_line,
+    output wire [                    GROUP_LINES-1:0] grp_l1_next_valid,
+    output wire [GROUP_LINES*`HSB_LINE_ADDR_BITS-1:0] grp_l1_next_line,
+
     // bulk write and unlock
     output wire [                    BULK_PORTS-1:0] grp_l1_bw_valid,
     output wire [    BULK_PORTS*$clog2(L1_SETS)-1:0] grp_l1_bw_set,
@@ -236,6 +242,17 @@ module hsb_grp #(
       assign member[s] = count_reg > SLOT_COUNT;
       assign next_member[s] = next_count_reg > SLOT_COUNT;
       assign fetch_member[s] = fetch_count > SLOT_COUNT;
+    end
+  endgenerate
+
+  // item lines seen by the l1
+  assign grp_l1_head_valid = state_busy ? member : NO_SLOTS;
+  assign grp_l1_next_valid = next_valid_reg ? next_member : NO_SLOTS;
+
+  generate
+    for (s = 0; s < GROUP_LINES; s = s + 1) begin : g_export
+      assign grp_l1_head_line[s*LINE_BITS+:LINE_BITS] = line_reg[s];
+      assign grp_l1_next_line[s*LINE_BITS+:LINE_BITS] = next_line_reg[s];
     end
   endgenerate
 

@@ -13,8 +13,11 @@ module hsb_l1 #(
     input  wire                       clk,
     input  wire                       rst,
     input  wire [        L1_WAYS-1:0] cfg_way_enable,
+    input  wire [        L1_WAYS-1:0] cfg_fill_enable,
     input  wire                       cfg_walk_valid,
     input  wire [$clog2(L1_WAYS)-1:0] cfg_walk_way,
+    input  wire                       cfg_old_epoch,
+    output wire                       l1_walk_walked,
     output wire                       l1_walk_done,
 
     // load lookups
@@ -55,6 +58,7 @@ module hsb_l1 #(
     input  wire                           mshr_l1_fill_lock,
     input  wire                           mshr_l1_fill_dataless,
     input  wire                           mshr_l1_fill_pinned,
+    input  wire                           mshr_l1_fill_prefetch,
     input  wire [    $clog2(L1_WAYS)-1:0] mshr_l1_fill_way,
     input  wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
     input  wire                           mshr_l1_fill_wb_valid,
@@ -97,6 +101,12 @@ module hsb_l1 #(
     output wire [$clog2(GROUP_LINES)-1:0] l1_grp_res_slot,
     output wire [    $clog2(L1_WAYS)-1:0] l1_grp_res_way,
     output wire                           l1_grp_res_pass,
+
+    // head and next group lines
+    input wire [                    GROUP_LINES-1:0] grp_l1_head_valid,
+    input wire [GROUP_LINES*`HSB_LINE_ADDR_BITS-1:0] grp_l1_head_line,
+    input wire [                    GROUP_LINES-1:0] grp_l1_next_valid,
+    input wire [GROUP_LINES*`HSB_LINE_ADDR_BITS-1:0] grp_l1_next_line,
 
     // bulk write and unlock
     input  wire [                    BULK_PORTS-1:0] grp_l1_bw_valid,
@@ -149,6 +159,7 @@ module hsb_l1 #(
   // replacement
   wire [            L1_WAYS-1:0] repl_candidate;
   wire [            L1_WAYS-1:0] repl_invalid;
+  wire [            L1_WAYS-1:0] head_guard;
   wire [           WAY_BITS-1:0] repl_way;
   wire                           repl_found;
   wire                           touch_valid;
@@ -171,19 +182,31 @@ module hsb_l1 #(
   wire                           walk_in_flight;
   wire                           walk_release_valid;
   wire [        WB_IDX_BITS-1:0] walk_release_index;
+  wire                           walk_revisit_valid;
+  wire [           SET_BITS-1:0] walk_revisit_set;
 
   hsb_l1_walk #(
-      .L1_SETS   (L1_SETS),
-      .L1_WAYS   (L1_WAYS),
-      .WB_BUFFERS(WB_BUFFERS)
+      .L1_SETS    (L1_SETS),
+      .L1_WAYS    (L1_WAYS),
+      .WB_BUFFERS (WB_BUFFERS),
+      .GROUP_LINES(GROUP_LINES),
+      .LINE_BITS  (LINE_BITS)
   ) u_walk (
       .clk                     (clk),
       .rst                     (rst),
-      .cfg_way_enable          (cfg_way_enable),
+      .cfg_fill_enable         (cfg_fill_enable),
       .cfg_walk_valid          (cfg_walk_valid),
       .cfg_walk_way            (cfg_walk_way),
+      .cfg_old_epoch           (cfg_old_epoch),
+      .l1_walk_walked          (l1_walk_walked),
       .l1_walk_done            (l1_walk_done),
       .state_vec               (state_vec),
+      .lock_vec                (lock_vec),
+      .pin_vec                 (pin_vec),
+      .grp_l1_head_valid       (grp_l1_head_valid),
+      .grp_l1_head_line        (grp_l1_head_line),
+      .grp_l1_next_valid       (grp_l1_next_valid),
+      .grp_l1_next_line        (grp_l1_next_line),
       .l1_mshr_walk_claim      (l1_mshr_walk_claim),
       .mshr_l1_walk_spare_valid(mshr_l1_walk_spare_valid),
       .mshr_l1_walk_spare_index(mshr_l1_walk_spare_index),
@@ -195,7 +218,22 @@ module hsb_l1 #(
       .step_buffer             (walk_buffer),
       .step_wb_index           (walk_wb_index),
       .step_take               (walk_take),
-      .step_in_flight          (walk_in_flight)
+      .step_in_flight          (walk_in_flight),
+      .revisit_valid           (walk_revisit_valid),
+      .revisit_set             (walk_revisit_set)
+  );
+
+  hsb_l1_guard #(
+      .L1_SETS    (L1_SETS),
+      .L1_WAYS    (L1_WAYS),
+      .GROUP_LINES(GROUP_LINES),
+      .LINE_BITS  (LINE_BITS)
+  ) u_guard (
+      .set       (update_set),
+      .tag_row   (tag_read_row),
+      .head_valid(grp_l1_head_valid),
+      .head_line (grp_l1_head_line),
+      .guard     (head_guard)
   );
 
   hsb_l1_pipe #(
@@ -210,6 +248,8 @@ module hsb_l1 #(
       .clk                          (clk),
       .rst                          (rst),
       .cfg_way_enable               (cfg_way_enable),
+      .cfg_fill_enable              (cfg_fill_enable),
+      .cfg_old_epoch                (cfg_old_epoch),
       .snp_l1_valid                 (snp_l1_valid),
       .snp_l1_replay                (snp_l1_replay),
       .snp_l1_opcode                (snp_l1_opcode),
@@ -232,6 +272,7 @@ module hsb_l1 #(
       .mshr_l1_fill_lock            (mshr_l1_fill_lock),
       .mshr_l1_fill_dataless        (mshr_l1_fill_dataless),
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
+      .mshr_l1_fill_prefetch        (mshr_l1_fill_prefetch),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
       .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),
@@ -255,6 +296,8 @@ module hsb_l1 #(
       .walk_wb_index                (walk_wb_index),
       .walk_take                    (walk_take),
       .walk_in_flight               (walk_in_flight),
+      .walk_revisit_valid           (walk_revisit_valid),
+      .walk_revisit_set             (walk_revisit_set),
       .walk_release_valid           (walk_release_valid),
       .walk_release_index           (walk_release_index),
       .l1_mshr_walk_res_valid       (l1_mshr_walk_res_valid),
@@ -299,6 +342,7 @@ module hsb_l1 #(
       .update_pin_clear             (update_pin_clear),
       .repl_candidate               (repl_candidate),
       .repl_invalid                 (repl_invalid),
+      .head_guard                   (head_guard),
       .repl_way                     (repl_way),
       .repl_found                   (repl_found),
       .touch_valid                  (touch_valid),

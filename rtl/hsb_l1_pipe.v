@@ -18,6 +18,8 @@ module hsb_l1_pipe #(
     input wire               clk,
     input wire               rst,
     input wire [L1_WAYS-1:0] cfg_way_enable,
+    input wire [L1_WAYS-1:0] cfg_fill_enable,
+    input wire               cfg_old_epoch,
 
     // snoops
     input  wire                     snp_l1_valid,
@@ -44,6 +46,7 @@ module hsb_l1_pipe #(
     input  wire                           mshr_l1_fill_lock,
     input  wire                           mshr_l1_fill_dataless,
     input  wire                           mshr_l1_fill_pinned,
+    input  wire                           mshr_l1_fill_prefetch,
     input  wire [           WAY_BITS-1:0] mshr_l1_fill_way,
     input  wire [          SLOT_BITS-1:0] mshr_l1_fill_slot,
     input  wire                           mshr_l1_fill_wb_valid,
@@ -71,6 +74,8 @@ module hsb_l1_pipe #(
     input  wire [WB_IDX_BITS-1:0] walk_wb_index,
     output wire                   walk_take,
     output wire                   walk_in_flight,
+    output wire                   walk_revisit_valid,
+    output wire [   SET_BITS-1:0] walk_revisit_set,
     input  wire                   walk_release_valid,
     input  wire [WB_IDX_BITS-1:0] walk_release_index,
     output wire                   l1_mshr_walk_res_valid,
@@ -125,6 +130,7 @@ module hsb_l1_pipe #(
     // replacement
     output wire [ L1_WAYS-1:0] repl_candidate,
     output wire [ L1_WAYS-1:0] repl_invalid,
+    input  wire [ L1_WAYS-1:0] head_guard,
     input  wire [WAY_BITS-1:0] repl_way,
     input  wire                repl_found,
     output wire                touch_valid,
@@ -170,6 +176,7 @@ module hsb_l1_pipe #(
   reg                            m1_fill_lock_reg;
   reg                            m1_fill_dataless_reg;
   reg                            m1_fill_pinned_reg;
+  reg                            m1_fill_prefetch_reg;
   reg  [           WAY_BITS-1:0] m1_fill_way_reg;
   reg  [        WB_IDX_BITS-1:0] m1_wb_index_reg;
   reg                            m1_fill_buffer_reg;
@@ -268,6 +275,7 @@ module hsb_l1_pipe #(
       m1_fill_lock_reg     <= mshr_l1_fill_lock;
       m1_fill_dataless_reg <= mshr_l1_fill_dataless;
       m1_fill_pinned_reg   <= mshr_l1_fill_pinned;
+      m1_fill_prefetch_reg <= mshr_l1_fill_prefetch;
       m1_fill_way_reg      <= mshr_l1_fill_way;
       m1_wb_index_reg      <= walk_take ? walk_wb_index : mshr_l1_fill_wb_index;
       m1_fill_buffer_reg   <= mshr_l1_fill_wb_valid;
@@ -319,9 +327,18 @@ module hsb_l1_pipe #(
   wire is_walk = m1_valid_reg & (m1_op_reg == OP_WALK);
 
   // a fill without a write-back buffer may only take a clean or invalid way
-  assign repl_candidate = cfg_way_enable & ~set_lock & ~set_pin
-      & ~(way_dirty & {L1_WAYS{~m1_fill_buffer_reg}});
-  assign repl_invalid = ~way_valid;
+  wire [L1_WAYS-1:0] way_free = ~set_lock & ~set_pin & ~(way_dirty &{L1_WAYS{~m1_fill_buffer_reg}});
+  wire [L1_WAYS-1:0] prefetch_guard = m1_fill_prefetch_reg ? head_guard & way_valid : {L1_WAYS{1'b0}};
+  wire [L1_WAYS-1:0] way_leaving = cfg_way_enable & ~cfg_fill_enable;
+
+  // An old-epoch ordered fill may take the way being disabled when every other enabled way
+  // of the set is locked or pinned, because its group may hold one line in each of them.
+  wire old_fill_cornered = m1_fill_lock_reg & cfg_old_epoch
+      & ((cfg_fill_enable & ~set_lock & ~set_pin) == {L1_WAYS{1'b0}});
+  wire [L1_WAYS-1:0] exception_ways = old_fill_cornered ? way_leaving : {L1_WAYS{1'b0}};
+
+  assign repl_candidate = (cfg_fill_enable | exception_ways) & way_free & ~prefetch_guard;
+  assign repl_invalid   = ~way_valid;
 
   // snoop decision
   wire snoop_shared = m1_snoop_op_reg == `HSB_SNP_SHARED;
@@ -368,8 +385,11 @@ module hsb_l1_pipe #(
   assign l1_mshr_wb_take_id    = m1_snoop_id_reg;
 
   // fill decision
-  wire fill_alloc = m1_fill_dataless_reg ? hit : (hit | m1_fill_pinned_reg | repl_found);
-  wire [WAY_BITS-1:0] fill_way = hit ? hit_way : m1_fill_pinned_reg ? m1_fill_way_reg : repl_way;
+  // a pinned way that is being disabled is left unless the exception holds
+  wire pin_usable = m1_fill_pinned_reg
+      & (cfg_fill_enable[m1_fill_way_reg] | exception_ways[m1_fill_way_reg]);
+  wire fill_alloc = m1_fill_dataless_reg ? hit : (hit | pin_usable | repl_found);
+  wire [WAY_BITS-1:0] fill_way = hit ? hit_way : pin_usable ? m1_fill_way_reg : repl_way;
   wire fill_new_tag = is_fill & fill_alloc & ~hit;
   wire fill_evict = fill_new_tag & way_valid[fill_way];
   wire fill_victim = fill_evict & way_dirty[fill_way];
@@ -430,11 +450,17 @@ module hsb_l1_pipe #(
     end
   end
 
-  // walk step
+  // walk step, which passes over a locked or pinned line and has its set visited again
   wire [1:0] walk_state = set_state[2*m1_walk_way_reg+:2];
-  wire walk_acts = is_walk & (walk_state != `HSB_ST_I);
-  wire walk_victim = is_walk & (walk_state == `HSB_ST_M);
+  wire walk_held = set_lock[m1_walk_way_reg] | set_pin[m1_walk_way_reg];
+  wire walk_acts = is_walk & (walk_state != `HSB_ST_I) & ~walk_held;
+  wire walk_victim = walk_acts & (walk_state == `HSB_ST_M);
+  wire walk_passes = is_walk & (walk_state != `HSB_ST_I) & walk_held;
   wire [LINE_BITS-1:0] walk_line = {tag_read_row[m1_walk_way_reg*TAG_BITS+:TAG_BITS], m1_set};
+  wire fill_leaving = is_fill & fill_alloc & way_leaving[fill_way];
+
+  assign walk_revisit_valid = walk_passes | fill_leaving;
+  assign walk_revisit_set = m1_set;
 
   // state, lock, pin and replacement updates
   assign update_valid = m1_valid_reg;

@@ -4,18 +4,30 @@ module hsb_l1_walk #(
     parameter L1_SETS     = 128,
     parameter L1_WAYS     = 8,
     parameter WB_BUFFERS  = 8,
+    parameter GROUP_LINES = 16,
+    parameter LINE_BITS   = `HSB_LINE_ADDR_BITS,
     parameter SET_BITS    = $clog2(L1_SETS),
     parameter WAY_BITS    = $clog2(L1_WAYS),
     parameter WB_IDX_BITS = $clog2(WB_BUFFERS)
 ) (
     input  wire                clk,
     input  wire                rst,
-    input  wire [ L1_WAYS-1:0] cfg_way_enable,
+    input  wire [ L1_WAYS-1:0] cfg_fill_enable,
     input  wire                cfg_walk_valid,
     input  wire [WAY_BITS-1:0] cfg_walk_way,
+    input  wire                cfg_old_epoch,
+    output wire                l1_walk_walked,
     output wire                l1_walk_done,
 
     input wire [2*L1_SETS*L1_WAYS-1:0] state_vec,
+    input wire [  L1_SETS*L1_WAYS-1:0] lock_vec,
+    input wire [  L1_SETS*L1_WAYS-1:0] pin_vec,
+
+    // head and next group lines of the sequencer
+    input wire [          GROUP_LINES-1:0] grp_l1_head_valid,
+    input wire [GROUP_LINES*LINE_BITS-1:0] grp_l1_head_line,
+    input wire [          GROUP_LINES-1:0] grp_l1_next_valid,
+    input wire [GROUP_LINES*LINE_BITS-1:0] grp_l1_next_line,
 
     // buffer reservation
     output wire                   l1_mshr_walk_claim,
@@ -31,13 +43,18 @@ module hsb_l1_walk #(
     output wire                   step_buffer,
     output wire [WB_IDX_BITS-1:0] step_wb_index,
     input  wire                   step_take,
-    input  wire                   step_in_flight
+    input  wire                   step_in_flight,
+
+    // sets to visit again once the old epoch has drained
+    input wire                revisit_valid,
+    input wire [SET_BITS-1:0] revisit_set
 );
 
   reg                   active_reg;
   reg                   settled_reg;
   reg                   finished_reg;
   reg [    L1_SETS-1:0] pending_reg;
+  reg [    L1_SETS-1:0] revisit_reg;
   reg                   hold_valid_reg;
   reg [WB_IDX_BITS-1:0] hold_index_reg;
 
@@ -53,9 +70,36 @@ module hsb_l1_walk #(
     end
   end
 
+  // Sets of the head and next group, registered, so a line that joins a group this cycle
+  // can still be walked. That costs only a later fetch of the line.
+  reg     [L1_SETS-1:0] group_sets_reg;
+  reg     [L1_SETS-1:0] group_sets;
+  integer               slot;
+
+  always @* begin
+    group_sets = {L1_SETS{1'b0}};
+    for (slot = 0; slot < GROUP_LINES; slot = slot + 1) begin
+      if (grp_l1_head_valid[slot]) begin
+        group_sets[grp_l1_head_line[slot*LINE_BITS+:SET_BITS]] = 1'b1;
+      end
+      if (grp_l1_next_valid[slot]) begin
+        group_sets[grp_l1_next_line[slot*LINE_BITS+:SET_BITS]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      group_sets_reg <= {L1_SETS{1'b0}};
+    end else begin
+      group_sets_reg <= group_sets;
+    end
+  end
+
   // walked way of every set
   reg     [  L1_SETS-1:0] way_valid;
   reg     [  L1_SETS-1:0] way_dirty;
+  reg     [  L1_SETS-1:0] way_held;
   reg     [2*L1_WAYS-1:0] set_state;
   integer                 set;
   integer                 way;
@@ -65,20 +109,29 @@ module hsb_l1_walk #(
       set_state      = state_vec[set*2*L1_WAYS+:2*L1_WAYS];
       way_valid[set] = 1'b0;
       way_dirty[set] = 1'b0;
+      way_held[set]  = 1'b0;
       for (way = 0; way < L1_WAYS; way = way + 1) begin
         way_valid[set] = way_valid[set]
             | (way_select_reg[way] & (set_state[2*way+:2] != `HSB_ST_I));
         way_dirty[set] = way_dirty[set]
             | (way_select_reg[way] & (set_state[2*way+:2] == `HSB_ST_M));
+        way_held[set] = way_held[set]
+            | (way_select_reg[way] & (lock_vec[set*L1_WAYS+way] | pin_vec[set*L1_WAYS+way]));
       end
     end
   end
 
-  // Invalid sets are dropped only while the way is out of the enable mask, because a fill
-  // that chose the way under the old mask shows its state from the next cycle on.
-  wire               skip_ok = active_reg & settled_reg & ~cfg_way_enable[cfg_walk_way];
-  wire [L1_SETS-1:0] live = pending_reg & way_valid;
-  wire [L1_SETS-1:0] dirty_left = pending_reg & way_dirty;
+  // Invalid sets are dropped only once fills have stopped choosing the way, because a fill
+  // that chose it under the old mask shows its state from the next cycle on.
+  wire skip_ok = active_reg & settled_reg & ~cfg_fill_enable[cfg_walk_way];
+
+  // first pass, then the revisits once the old epoch has drained
+  wire [L1_SETS-1:0] pass_over = way_held | (cfg_old_epoch ? group_sets_reg : {L1_SETS{1'b0}});
+  wire [L1_SETS-1:0] revisit_open = cfg_old_epoch ? {L1_SETS{1'b0}} : revisit_reg;
+  wire [L1_SETS-1:0] work = pending_reg | revisit_open;
+  wire [L1_SETS-1:0] live = work & way_valid & ~pass_over;
+  wire [L1_SETS-1:0] passed = skip_ok ? pending_reg & way_valid & pass_over : {L1_SETS{1'b0}};
+  wire [L1_SETS-1:0] dropped = skip_ok ? ~way_valid : {L1_SETS{1'b0}};
   wire [L1_SETS-1:0] ready_sets = live & (hold_valid_reg ? {L1_SETS{1'b1}} : ~way_dirty);
 
   // first ready set, as a tree over the sets
@@ -118,13 +171,25 @@ module hsb_l1_walk #(
   assign step_buffer = hold_valid_reg & step_dirty;
   assign step_wb_index = hold_index_reg;
 
-  // buffer hold
+  // The walk claims its share of the write-back buffers only while a dirty line is left in
+  // the way, so fills for the draining groups get every buffer back for the clean tail.
+  // The claim leaves from a register, and a take waits for it, so a fill never picks from the
+  // walk share in the cycle that the walk takes a buffer.
   wire consume = step_take & step_buffer;
-  wire any_dirty = dirty_left != {L1_SETS{1'b0}};
-  assign l1_mshr_walk_claim = active_reg;
-  assign l1_mshr_walk_take = active_reg & ~hold_valid_reg & any_dirty & mshr_l1_walk_spare_valid;
+  wire any_dirty = active_reg & (way_dirty != {L1_SETS{1'b0}});
+  reg  claim_reg;
+  assign l1_mshr_walk_claim = claim_reg;
+  assign l1_mshr_walk_take = ~hold_valid_reg & claim_reg & any_dirty & mshr_l1_walk_spare_valid;
   assign release_valid = active_reg & hold_valid_reg & ~any_dirty & ~step_in_flight;
   assign release_index = hold_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      claim_reg <= 1'b0;
+    end else begin
+      claim_reg <= any_dirty;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -140,13 +205,17 @@ module hsb_l1_walk #(
 
   // walk progress
   wire start = cfg_walk_valid & ~active_reg & ~finished_reg;
-  wire done = active_reg & settled_reg & (pending_reg == {L1_SETS{1'b0}}) & ~hold_valid_reg
-      & ~step_in_flight;
+  wire first_pass_over = active_reg & settled_reg & (pending_reg == {L1_SETS{1'b0}});
+  wire done = first_pass_over & ~cfg_old_epoch & (revisit_reg == {L1_SETS{1'b0}})
+      & ~hold_valid_reg & ~step_in_flight;
   reg [L1_SETS-1:0] step_mask;
+  reg [L1_SETS-1:0] revisit_mask;
 
   always @* begin
     step_mask = {L1_SETS{1'b0}};
     step_mask[step_set] = step_take;
+    revisit_mask = {L1_SETS{1'b0}};
+    revisit_mask[revisit_set] = revisit_valid;
   end
 
   always @(posedge clk) begin
@@ -155,19 +224,27 @@ module hsb_l1_walk #(
       settled_reg  <= 1'b0;
       finished_reg <= 1'b0;
       pending_reg  <= {L1_SETS{1'b0}};
-    end else if (start) begin
-      active_reg  <= 1'b1;
-      pending_reg <= {L1_SETS{1'b1}};
-    end else if (active_reg) begin
-      settled_reg <= 1'b1;
-      pending_reg <= pending_reg & ~step_mask & ~(skip_ok ? ~way_valid : {L1_SETS{1'b0}});
-      if (done) begin
-        active_reg   <= 1'b0;
-        finished_reg <= 1'b1;
+      revisit_reg  <= {L1_SETS{1'b0}};
+    end else begin
+      if (start) begin
+        active_reg  <= 1'b1;
+        pending_reg <= {L1_SETS{1'b1}};
+      end else if (active_reg) begin
+        settled_reg <= 1'b1;
+        pending_reg <= pending_reg & ~step_mask & ~dropped & ~passed;
+        if (done) begin
+          active_reg   <= 1'b0;
+          finished_reg <= 1'b1;
+        end
       end
+
+      // a revisit reported by the pipeline wins over the step that cleared the set
+      revisit_reg <= (revisit_reg & ~(revisit_open & (step_mask | dropped))) | passed
+          | revisit_mask;
     end
   end
 
-  assign l1_walk_done = ~rst & done;
+  assign l1_walk_walked = ~rst & cfg_walk_valid & (first_pass_over | finished_reg);
+  assign l1_walk_done   = ~rst & cfg_walk_valid & (done | finished_reg);
 
 endmodule

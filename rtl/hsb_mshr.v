@@ -50,6 +50,7 @@ module hsb_mshr #(
     output wire                           mshr_l1_fill_lock,
     output wire                           mshr_l1_fill_dataless,
     output wire                           mshr_l1_fill_pinned,
+    output wire                           mshr_l1_fill_prefetch,
     output wire [    $clog2(L1_WAYS)-1:0] mshr_l1_fill_way,
     output wire [$clog2(GROUP_LINES)-1:0] mshr_l1_fill_slot,
     output wire                           mshr_l1_fill_wb_valid,
@@ -421,15 +422,15 @@ module hsb_mshr #(
       .s_mret_data  (s_mret_data)
   );
 
-  // Fill issue. An ordinary fill takes a free write-back buffer if the walk does not claim the
-  // buffers, and goes without one otherwise, in which case it cannot evict a dirty line.
+  // Fill issue. An ordinary fill takes a free write-back buffer of its share if there is one,
+  // and goes without one otherwise, in which case it cannot evict a dirty line.
   wire fill_load;
   wire fill_pick_valid;
   wire [MSHR_ID_BITS-1:0] fill_pick_index;
   wire [WB_IDX_BITS-1:0] wb_pick;
   wire wb_any;
   wire fill_pick_ordered = fill_pick_index == ORDERED;
-  wire fill_buffer = wb_any && !l1_mshr_walk_claim;
+  wire fill_buffer = wb_any;
   wire fill_reserve = fill_load && fill_pick_valid && !fill_pick_ordered && fill_buffer;
   reg fill_valid_reg;
   reg [MSHR_ID_BITS-1:0] fill_id_reg;
@@ -467,6 +468,8 @@ module hsb_mshr #(
   assign mshr_l1_fill_dataless = entry_dataless[fill_id_reg];
   assign mshr_l1_fill_pinned = fill_ordered
       && (entry_kind[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_UPGRADE);
+  assign mshr_l1_fill_prefetch =
+      entry_kind[fill_id_reg*KIND_BITS+:KIND_BITS] == `HSB_REQ_READ_UNIQUE_PREFETCH;
   // way and slot belong to the reserved mshr only, and an ordered request may
   // overwrite them while an ordinary fill waits for the pipeline
   assign mshr_l1_fill_way = fill_ordered ? ord_way_reg : {WAY_BITS{1'b0}};
@@ -621,8 +624,11 @@ module hsb_mshr #(
   ) u_wb (
       .clk              (clk),
       .rst              (rst),
-      .reserve_valid    (fill_reserve || l1_mshr_walk_take),
+      .reserve_valid    (fill_reserve),
       .reserve_index    (wb_pick),
+      .walk_claim       (l1_mshr_walk_claim),
+      .walk_hold_valid  (l1_mshr_walk_take),
+      .walk_hold_index  (mshr_l1_walk_spare_index),
       .ord_reserve      (ord_alloc),
       .fill_done_valid  (l1_mshr_fill_done_valid && entry_wb_held[l1_mshr_fill_done_id]),
       .fill_done_index  (victim_wb),
@@ -651,6 +657,8 @@ module hsb_mshr #(
       .buffer_line      (wb_line),
       .spare_valid      (wb_any),
       .spare_index      (wb_pick),
+      .walk_spare_valid (mshr_l1_walk_spare_valid),
+      .walk_spare_index (mshr_l1_walk_spare_index),
       .take_late_valid  (take_late_valid),
       .take_late_id     (take_late_id),
       .take_push_valid  (take_push_valid),
@@ -666,9 +674,7 @@ module hsb_mshr #(
   );
 
   assign mshr_wb_valid = wb_active;
-  assign mshr_wb_line = wb_line;
-  assign mshr_l1_walk_spare_valid = wb_any;
-  assign mshr_l1_walk_spare_index = wb_pick;
+  assign mshr_wb_line  = wb_line;
 
   // outbound data
   wire snoop_data = l1_rdata_valid && (l1_rdata_dest == `HSB_RDST_SNOOP);

@@ -9,6 +9,9 @@ module hsb_mshr_wb #(
     input  wire                                      rst,
     input  wire                                      reserve_valid,
     input  wire [            $clog2(WB_BUFFERS)-1:0] reserve_index,
+    input  wire                                      walk_claim,
+    input  wire                                      walk_hold_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] walk_hold_index,
     input  wire                                      ord_reserve,
     input  wire                                      fill_done_valid,
     input  wire [            $clog2(WB_BUFFERS)-1:0] fill_done_index,
@@ -37,6 +40,8 @@ module hsb_mshr_wb #(
     output wire [WB_BUFFERS*`HSB_LINE_ADDR_BITS-1:0] buffer_line,
     output wire                                      spare_valid,
     output reg  [            $clog2(WB_BUFFERS)-1:0] spare_index,
+    output wire                                      walk_spare_valid,
+    output reg  [            $clog2(WB_BUFFERS)-1:0] walk_spare_index,
     output wire                                      take_late_valid,
     output wire [                 SNOOP_ID_BITS-1:0] take_late_id,
     output wire                                      take_push_valid,
@@ -81,20 +86,33 @@ module hsb_mshr_wb #(
   wire [INDEX_BITS-1:0] send_pick_index;
   wire send_load;
 
-  // first free buffer for an ordinary fill
-  wire [WB_BUFFERS-1:0] spare = buffer_free & {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
+  // While the walk claims buffers it owns the low WB_BUFFERS - 3 ordinary ones and fills keep
+  // the last two, so fills of the draining groups can still evict dirty lines.
+  localparam [WB_BUFFERS-1:0] ORDINARY = {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
+  localparam [WB_BUFFERS-1:0] WALK_SHARE = {3'b000, {(WB_BUFFERS - 3) {1'b1}}};
+  wire [WB_BUFFERS-1:0] spare = buffer_free & (walk_claim ? ORDINARY & ~WALK_SHARE : ORDINARY);
+  wire [WB_BUFFERS-1:0] walk_spare = buffer_free & WALK_SHARE;
   reg spare_found;
+  reg walk_spare_found;
   integer n;
 
   assign spare_valid = spare != {WB_BUFFERS{1'b0}};
+  assign walk_spare_valid = walk_spare != {WB_BUFFERS{1'b0}};
 
+  // first free buffer of each share
   always @* begin
     spare_found = 1'b0;
     spare_index = {INDEX_BITS{1'b0}};
+    walk_spare_found = 1'b0;
+    walk_spare_index = {INDEX_BITS{1'b0}};
     for (n = 0; n < WB_BUFFERS; n = n + 1) begin
       if (spare[n] && !spare_found) begin
         spare_found = 1'b1;
         spare_index = n[INDEX_BITS-1:0];
+      end
+      if (walk_spare[n] && !walk_spare_found) begin
+        walk_spare_found = 1'b1;
+        walk_spare_index = n[INDEX_BITS-1:0];
       end
     end
   end
@@ -146,6 +164,7 @@ module hsb_mshr_wb #(
       localparam [INDEX_BITS-1:0] INDEX = k;
       wire [STATE_BITS-1:0] state = state_reg[k*STATE_BITS+:STATE_BITS];
       wire reserve = (reserve_valid && (reserve_index == INDEX))
+          || (walk_hold_valid && (walk_hold_index == INDEX))
           || (ord_reserve && (INDEX == RESERVED_INDEX));
       wire fill_done = fill_done_valid && (fill_done_index == INDEX);
       wire walk_done = walk_done_valid && (walk_done_index == INDEX);

@@ -148,8 +148,15 @@ module hsb_top #(
   wire                                      cfg_lock_hold;
   wire                                      cfg_walk_valid;
   wire [                      WAY_BITS-1:0] cfg_walk_way;
+  wire [                       L1_WAYS-1:0] cfg_fill_enable;
+  wire                                      cfg_old_epoch;
   wire                                      sb_old_epoch;
+  wire                                      l1_walk_walked;
   wire                                      l1_walk_done;
+  wire [                   GROUP_LINES-1:0] grp_l1_head_valid;
+  wire [         GROUP_LINES*LINE_BITS-1:0] grp_l1_head_line;
+  wire [                   GROUP_LINES-1:0] grp_l1_next_valid;
+  wire [         GROUP_LINES*LINE_BITS-1:0] grp_l1_next_line;
 
   // sq to sb transfer
   wire [                             W-1:0] sq_sb_valid;
@@ -284,6 +291,7 @@ module hsb_top #(
   wire                                      mshr_l1_fill_lock;
   wire                                      mshr_l1_fill_dataless;
   wire                                      mshr_l1_fill_pinned;
+  wire                                      mshr_l1_fill_prefetch;
   wire [                      WAY_BITS-1:0] mshr_l1_fill_way;
   wire [                     SLOT_BITS-1:0] mshr_l1_fill_slot;
   wire                                      mshr_l1_fill_wb_valid;
@@ -394,13 +402,16 @@ module hsb_top #(
       .cfg_drain_timer(cfg_drain_timer),
       .cfg_watermark  (cfg_watermark),
       .cfg_way_enable (cfg_way_enable),
+      .cfg_fill_enable(cfg_fill_enable),
       .cfg_rank_bits  (cfg_rank_bits),
       .cfg_epoch      (cfg_epoch),
       .cfg_seal_req   (cfg_seal_req),
       .cfg_lock_hold  (cfg_lock_hold),
       .cfg_walk_valid (cfg_walk_valid),
       .cfg_walk_way   (cfg_walk_way),
+      .cfg_old_epoch  (cfg_old_epoch),
       .sb_old_epoch   (sb_old_epoch),
+      .l1_walk_walked (l1_walk_walked),
       .l1_walk_done   (l1_walk_done),
       .sq_ev_commit   (sq_ev_commit),
       .sb_ev_merge    (sb_ev_merge),
@@ -558,6 +569,10 @@ module hsb_top #(
       .l1_rdata_dest         (l1_rdata_dest),
       .l1_rdata_tag          (l1_rdata_tag),
       .l1_rdata              (l1_rdata),
+      .grp_l1_head_valid     (grp_l1_head_valid),
+      .grp_l1_head_line      (grp_l1_head_line),
+      .grp_l1_next_valid     (grp_l1_next_valid),
+      .grp_l1_next_line      (grp_l1_next_line),
       .grp_l1_bw_valid       (grp_l1_bw_valid),
       .grp_l1_bw_set         (grp_l1_bw_set),
       .grp_l1_bw_way         (grp_l1_bw_way),
@@ -658,8 +673,11 @@ module hsb_top #(
       .clk                          (clk),
       .rst                          (rst),
       .cfg_way_enable               (cfg_way_enable),
+      .cfg_fill_enable              (cfg_fill_enable),
       .cfg_walk_valid               (cfg_walk_valid),
       .cfg_walk_way                 (cfg_walk_way),
+      .cfg_old_epoch                (cfg_old_epoch),
+      .l1_walk_walked               (l1_walk_walked),
       .l1_walk_done                 (l1_walk_done),
       .fwd_l1_tag_valid             (fwd_l1_tag_valid),
       .fwd_l1_tag_line              (fwd_l1_tag_line),
@@ -694,6 +712,7 @@ module hsb_top #(
       .mshr_l1_fill_lock            (mshr_l1_fill_lock),
       .mshr_l1_fill_dataless        (mshr_l1_fill_dataless),
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
+      .mshr_l1_fill_prefetch        (mshr_l1_fill_prefetch),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
       .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),
@@ -730,6 +749,10 @@ module hsb_top #(
       .l1_grp_res_slot              (l1_grp_res_slot),
       .l1_grp_res_way               (l1_grp_res_way),
       .l1_grp_res_pass              (l1_grp_res_pass),
+      .grp_l1_head_valid            (grp_l1_head_valid),
+      .grp_l1_head_line             (grp_l1_head_line),
+      .grp_l1_next_valid            (grp_l1_next_valid),
+      .grp_l1_next_line             (grp_l1_next_line),
       .grp_l1_bw_valid              (grp_l1_bw_valid),
       .grp_l1_bw_set                (grp_l1_bw_set),
       .grp_l1_bw_way                (grp_l1_bw_way),
@@ -788,6 +811,7 @@ module hsb_top #(
       .mshr_l1_fill_lock            (mshr_l1_fill_lock),
       .mshr_l1_fill_dataless        (mshr_l1_fill_dataless),
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
+      .mshr_l1_fill_prefetch        (mshr_l1_fill_prefetch),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
       .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),

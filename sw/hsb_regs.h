@@ -71,7 +71,7 @@
 #define HSB_RANK_CAP_RESET_LARGE 10u
 #define HSB_RANK_CAP_RESET_SMALL 9u
 
-/* control */
+/* control, commit is refused until rank cap has been written since reset */
 #define HSB_CONTROL_COMMIT 0x00000001u
 #define HSB_CONTROL_RESET  0x00000000u
 
@@ -80,6 +80,8 @@
 #define HSB_STATUS_DONE        0x00000002u
 #define HSB_STATUS_NARROW      0x00000004u
 #define HSB_STATUS_ERROR       0x00000008u
+#define HSB_STATUS_DRAINED     0x00000010u
+#define HSB_STATUS_WALKED      0x00000020u
 #define HSB_STATUS_RANK_SHIFT  8
 #define HSB_STATUS_RANK_MASK   0x00000F00u
 #define HSB_STATUS_RESET_LARGE 0x00000A04u

@@ -22,13 +22,16 @@ module hsb_cfg_checker #(
     input logic [                15:0] cfg_drain_timer,
     input logic [$clog2(SB_ENTRIES):0] cfg_watermark,
     input logic [         L1_WAYS-1:0] cfg_way_enable,
+    input logic [         L1_WAYS-1:0] cfg_fill_enable,
     input logic [                 3:0] cfg_rank_bits,
     input logic [      EPOCH_BITS-1:0] cfg_epoch,
     input logic                        cfg_seal_req,
     input logic                        cfg_lock_hold,
     input logic                        cfg_walk_valid,
     input logic [ $clog2(L1_WAYS)-1:0] cfg_walk_way,
+    input logic                        cfg_old_epoch,
     input logic                        sb_old_epoch,
+    input logic                        l1_walk_walked,
     input logic                        l1_walk_done,
 
     input logic busy,
@@ -36,7 +39,10 @@ module hsb_cfg_checker #(
     input logic change_start,
     input logic [3:0] rank_target_reg,
     input logic ways_dropped_many,
-    input logic [L1_WAYS+9+$clog2(L1_WAYS)-1:0] change_target
+    input logic drained_reg,
+    input logic walked_reg,
+    input logic cap_written_reg,
+    input logic [L1_WAYS+8+$clog2(L1_WAYS)-1:0] change_target
 );
 
   logic setup;
@@ -195,8 +201,36 @@ module hsb_cfg_checker #(
   assert property (@(posedge clk) disable iff (rst) l1_walk_done |=> !cfg_walk_valid && !busy)
   else $error("hsb_cfg: walk request held after done");
 
-  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_way_enable[cfg_walk_way])
-  else $error("hsb_cfg: walked way still enabled");
+  // the walk runs from the cycle after the write, beside the drain
+  assert property (@(posedge clk) disable iff (rst)
+      change_start && s_apb_paddr == `HSB_REG_WAY_ENABLE &&
+      (cfg_way_enable & ~s_apb_pwdata[L1_WAYS-1:0]) != '0 |=> cfg_walk_valid)
+  else $error("hsb_cfg: walk not started in the cycle after the write");
+
+  // done only once the old epoch has drained and the walk has finished
+  assert property (@(posedge clk) disable iff (rst) $rose(change_done_reg) |-> $past(
+      drained_reg && (walked_reg || l1_walk_done) && !sb_old_epoch
+  ))
+  else $error("hsb_cfg: change done before the drain and the walk");
+
+  assert property (@(posedge clk) disable iff (rst) cfg_old_epoch == (busy && !drained_reg))
+  else $error("hsb_cfg: old-epoch flag differs from the drain state");
+
+  assert property (@(posedge clk) disable iff (rst) change_start |=> !drained_reg)
+  else $error("hsb_cfg: drained flag not cleared at a change");
+
+  // commit only after a cap write since reset
+  assert property (@(posedge clk) disable iff (rst)
+      access && s_apb_pwrite && s_apb_paddr == `HSB_REG_CONTROL && s_apb_pwdata[0] &&
+      !cap_written_reg |-> s_apb_pslverr)
+  else $error("hsb_cfg: commit accepted before a cap write");
+
+  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_fill_enable[cfg_walk_way])
+  else $error("hsb_cfg: walked way still open to fills");
+
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_walk_valid && !cfg_old_epoch |-> !cfg_way_enable[cfg_walk_way])
+  else $error("hsb_cfg: walked way still enabled after the drain");
 
   c_write_refused :
   cover property (@(posedge clk) disable iff (rst) write_refused);
@@ -212,6 +246,13 @@ module hsb_cfg_checker #(
       busy && sb_old_epoch && rank_target_reg < cfg_rank_bits);
   c_walk_done :
   cover property (@(posedge clk) disable iff (rst) l1_walk_done);
+  c_commit_before_cap :
+  cover property (@(posedge clk) disable iff (rst)
+      write_refused && s_apb_paddr == `HSB_REG_CONTROL && !cap_written_reg && !busy);
+  c_walked_before_drained :
+  cover property (@(posedge clk) disable iff (rst) busy && walked_reg && !drained_reg);
+  c_drained_before_walked :
+  cover property (@(posedge clk) disable iff (rst) busy && drained_reg && !walked_reg);
 
 endmodule
 
@@ -235,18 +276,24 @@ bind hsb_cfg hsb_cfg_checker #(
     .cfg_drain_timer(cfg_drain_timer),
     .cfg_watermark  (cfg_watermark),
     .cfg_way_enable (cfg_way_enable),
+    .cfg_fill_enable(cfg_fill_enable),
     .cfg_rank_bits  (cfg_rank_bits),
     .cfg_epoch      (cfg_epoch),
     .cfg_seal_req   (cfg_seal_req),
     .cfg_lock_hold  (cfg_lock_hold),
     .cfg_walk_valid (cfg_walk_valid),
     .cfg_walk_way   (cfg_walk_way),
+    .cfg_old_epoch  (cfg_old_epoch),
     .sb_old_epoch   (sb_old_epoch),
+    .l1_walk_walked (l1_walk_walked),
     .l1_walk_done   (l1_walk_done),
     .busy           (busy),
     .change_done_reg(change_done_reg),
     .change_start   (change_start),
     .rank_target_reg(rank_target_reg),
     .ways_dropped_many(ways_dropped_many),
-    .change_target  ({way_enable_reg, rank_cap_reg, rank_target_reg, walk_needed_reg, walk_way_reg})
+    .drained_reg    (drained_reg),
+    .walked_reg     (walked_reg),
+    .cap_written_reg(cap_written_reg),
+    .change_target  ({way_enable_reg, rank_cap_reg, rank_target_reg, walk_way_reg})
 );

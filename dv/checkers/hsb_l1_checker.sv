@@ -131,6 +131,11 @@ module hsb_l1_checker #(
     input logic                walk_skip_ok,
     input logic                walk_hold_valid,
     input logic                walk_spare_valid,
+    input logic [ L1_WAYS-1:0] cfg_fill_enable,
+    input logic                cfg_old_epoch,
+    input logic                change_busy,
+    input logic                head_old_epoch,
+    input logic                walk_revisit_valid,
 
     // cover only
     input logic [L1_WAYS-1:0] set_lock,
@@ -370,17 +375,25 @@ module hsb_l1_checker #(
   // way walk
   logic [L1_SETS-1:0] walked_reg;
   logic               walk_clear;
-  logic               walk_lock_seen;
+  logic               disabled_valid;
 
   always_comb begin
     walk_clear     = 1'b1;
-    walk_lock_seen = 1'b0;
+    disabled_valid = 1'b0;
     for (int set = 0; set < L1_SETS; set++) begin
       if (state_vec[2*(set*L1_WAYS+int'(cfg_walk_way))+:2] != `HSB_ST_I) walk_clear = 1'b0;
-      if (lock_vec[set*L1_WAYS+int'(cfg_walk_way)] || pin_vec[set*L1_WAYS+int'(cfg_walk_way)])
-        walk_lock_seen = 1'b1;
+      for (int way = 0; way < L1_WAYS; way++) begin
+        if (!cfg_way_enable[way] && state_vec[2*(set*L1_WAYS+way)+:2] != `HSB_ST_I)
+          disabled_valid = 1'b1;
+      end
     end
   end
+
+  // the way being disabled, and whether every other enabled way of the fill's set is held
+  logic fill_leaving;
+  logic fill_cornered;
+  assign fill_leaving = cfg_walk_valid && fill_new_tag && fill_way == cfg_walk_way;
+  assign fill_cornered = (cfg_fill_enable & ~set_lock & ~pin_vec[update_set*L1_WAYS+:L1_WAYS]) == '0;
 
   always_ff @(posedge clk) begin
     if (rst || !cfg_walk_valid) begin
@@ -391,21 +404,28 @@ module hsb_l1_checker #(
   end
 
   a_walk_way_disabled :
-  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_way_enable[cfg_walk_way])
-  else $error("the walked way is still enabled");
+  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !cfg_fill_enable[cfg_walk_way])
+  else $error("the walked way is still open to fills");
 
-  a_walk_not_locked :
-  assert property (@(posedge clk) disable iff (rst) cfg_walk_valid |-> !walk_lock_seen)
-  else $error("a line of the walked way is locked or pinned");
-
-  a_walk_no_fill :
+  a_walk_spares_held :
   assert property (@(posedge clk) disable iff (rst)
-      cfg_walk_valid && fill_new_tag |-> fill_way != cfg_walk_way)
-  else $error("a fill installed into the walked way");
+      m1_walk && update_state_write |-> !lock_vec[update_set*L1_WAYS+int'(update_way)]
+          && !pin_vec[update_set*L1_WAYS+int'(update_way)])
+  else $error("a walk step evicted a locked or pinned line");
 
-  a_walk_set_once :
-  assert property (@(posedge clk) disable iff (rst) walk_take |-> !walked_reg[walk_set])
-  else $error("a set was walked twice");
+  a_walk_fill_exception :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_leaving |-> fill_lock && cfg_old_epoch && head_old_epoch && fill_cornered)
+  else $error("a fill took the way being disabled outside the old-epoch exception");
+
+  a_walk_revisit_drained :
+  assert property (@(posedge clk) disable iff (rst)
+      walk_take && walked_reg[walk_set] |-> !cfg_old_epoch)
+  else $error("a set was walked again before the old epoch drained");
+
+  a_disabled_way_empty :
+  assert property (@(posedge clk) disable iff (rst) !change_busy |-> !disabled_valid)
+  else $error("a valid line in a disabled way after the change was done");
 
   a_walk_buffer_first :
   assert property (@(posedge clk) disable iff (rst)
@@ -418,12 +438,8 @@ module hsb_l1_checker #(
 
   a_walk_done_clear :
   assert property (@(posedge clk) disable iff (rst)
-      l1_walk_done |-> cfg_walk_valid && walk_clear && !walk_in_flight)
+      l1_walk_done |-> cfg_walk_valid && walk_clear && !walk_in_flight && !cfg_old_epoch)
   else $error("walk done with a valid line left in the way");
-
-  a_walk_done_pulse :
-  assert property (@(posedge clk) disable iff (rst) l1_walk_done |=> !l1_walk_done)
-  else $error("walk done held for more than a cycle");
 
   c_fill_keep :
   cover property (@(posedge clk) disable iff (rst) m1_fill && fill_keep);
@@ -433,6 +449,12 @@ module hsb_l1_checker #(
   cover property (@(posedge clk) disable iff (rst) m1_walk && m1_walk_state == `HSB_ST_M);
   c_walk_done :
   cover property (@(posedge clk) disable iff (rst) l1_walk_done);
+  c_walk_exception_fill :
+  cover property (@(posedge clk) disable iff (rst) fill_leaving);
+  c_walk_revisit :
+  cover property (@(posedge clk) disable iff (rst) walk_take && walked_reg[walk_set]);
+  c_walk_pass_over :
+  cover property (@(posedge clk) disable iff (rst) walk_revisit_valid && m1_walk);
   c_walk_waits_for_buffer :
   cover property (@(posedge clk) disable iff (rst)
       walk_skip_ok && |walk_dirty_left && !walk_hold_valid && !walk_spare_valid);
@@ -615,10 +637,15 @@ bind hsb_l1 hsb_l1_checker #(
     .m1_walk                (u_pipe.is_walk),
     .m1_walk_state          (u_pipe.walk_state),
     .m1_walk_buffer         (u_pipe.m1_walk_buffer_reg),
-    .walk_dirty_left        (u_walk.dirty_left),
+    .walk_dirty_left        (u_walk.way_dirty & u_walk.work),
     .walk_skip_ok           (u_walk.skip_ok),
     .walk_hold_valid        (u_walk.hold_valid_reg),
     .walk_spare_valid       (mshr_l1_walk_spare_valid),
+    .cfg_fill_enable        (cfg_fill_enable),
+    .cfg_old_epoch          (cfg_old_epoch),
+    .change_busy            (hsb_top.cfg_lock_hold),
+    .head_old_epoch         (hsb_top.sb_grp_epoch != hsb_top.cfg_epoch),
+    .walk_revisit_valid     (walk_revisit_valid),
     .set_lock               (u_pipe.set_lock),
     // mask as last written by firmware, ahead of the drain that applies it
     .requested_way_enable   (hsb_top.u_cfg.way_enable_reg)

@@ -80,6 +80,7 @@ module hsb_mshr_checker #(
     input logic [                      511:0] obq_push_b_data,
     input logic                               fill_valid_reg,
     input logic                               fill_reserve,
+    input logic [     $clog2(WB_BUFFERS)-1:0] fill_reserve_index,
     input logic                               l1_mshr_walk_claim,
     input logic                               l1_mshr_walk_take,
     input logic [     $clog2(WB_BUFFERS)-1:0] walk_spare_index,
@@ -366,15 +367,22 @@ module hsb_mshr_checker #(
   assert property (entry_fill != '0 && !fill_valid_reg |=> fill_valid_reg)
   else $error("a fill waited outside the pipeline");
 
-  // the walk takes ordinary buffers first
+  // the walk takes at most all but two of the ordinary buffers, and fills keep those two
   a_walk_take_free :
   assert property (l1_mshr_walk_take |-> l1_mshr_walk_claim && wb_free[walk_spare_index]
-      && (32'(walk_spare_index) != WB_RESERVED))
-  else $error("walk took a buffer that is not a free ordinary one");
+      && (32'(walk_spare_index) < WB_BUFFERS - 3))
+  else $error("walk took a buffer outside its share");
 
   a_walk_claim_first :
-  assert property (l1_mshr_walk_claim |-> !fill_reserve)
-  else $error("a fill took a write-back buffer during a walk");
+  assert property (l1_mshr_walk_claim && fill_reserve |-> 32'(fill_reserve_index) >= WB_BUFFERS - 3)
+  else $error("a fill took a write-back buffer of the walk share during a walk");
+
+  a_walk_fill_apart :
+  assert property (l1_mshr_walk_take && fill_reserve |-> walk_spare_index != fill_reserve_index)
+  else $error("a fill and the walk took the same write-back buffer");
+
+  c_fill_buffer_during_walk :
+  cover property (l1_mshr_walk_claim && fill_reserve);
 
   a_walk_result_reserved :
   assert property (l1_mshr_walk_res_valid |-> wb_reserved_state)
@@ -513,6 +521,7 @@ bind hsb_mshr hsb_mshr_checker #(
     .obq_push_b_data       (u_obq.push_b_data),
     .fill_valid_reg        (fill_valid_reg),
     .fill_reserve          (fill_reserve),
+    .fill_reserve_index    (wb_pick),
     .l1_mshr_walk_claim    (l1_mshr_walk_claim),
     .l1_mshr_walk_take     (l1_mshr_walk_take),
     .walk_spare_index      (mshr_l1_walk_spare_index),

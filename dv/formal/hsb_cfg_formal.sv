@@ -14,6 +14,7 @@ module hsb_cfg_formal #(
     input wire [11:0] s_apb_paddr,
     input wire [31:0] s_apb_pwdata,
     input wire sb_old_epoch,
+    input wire l1_walk_walked,
     input wire l1_walk_done,
     input wire mshr_err,
     input wire snp_err
@@ -50,13 +51,16 @@ module hsb_cfg_formal #(
       .cfg_drain_timer(),
       .cfg_watermark (),
       .cfg_way_enable(),
+      .cfg_fill_enable(),
       .cfg_rank_bits (),
       .cfg_epoch     (),
       .cfg_seal_req  (),
       .cfg_lock_hold (),
       .cfg_walk_valid(),
       .cfg_walk_way  (),
+      .cfg_old_epoch (),
       .sb_old_epoch  (sb_old_epoch),
+      .l1_walk_walked(l1_walk_walked),
       .l1_walk_done  (l1_walk_done),
       .sq_ev_commit  (1'b0),
       .sb_ev_merge   (1'b0),
@@ -78,15 +82,17 @@ module hsb_cfg_formal #(
     dut.rank_cap_reg,
     dut.rank_target_reg,
     dut.epoch_reg,
-    dut.walk_needed_reg,
-    dut.walk_way_reg
+    dut.walk_way_reg,
+    dut.cap_written_reg
   };
-  wire [3:0] progress = {dut.change_state_reg, dut.change_done_reg, dut.narrow_reg};
+  wire [4:0] progress = {
+    dut.busy_reg, dut.drained_reg, dut.walked_reg, dut.change_done_reg, dut.narrow_reg
+  };
 
   reg started_reg = 1'b0;
   reg refused_reg;
   reg [63:0] written_reg;
-  reg [3:0] progress_reg;
+  reg [4:0] progress_reg;
   reg drained_reg;
   reg walk_end_reg;
 
@@ -96,7 +102,7 @@ module hsb_cfg_formal #(
     written_reg <= written;
     progress_reg <= progress;
     drained_reg <= dut.drained;
-    walk_end_reg <= dut.walk_end;
+    walk_end_reg <= dut.change_end || (dut.busy && dut.walk_valid_reg && l1_walk_walked);
   end
 
   // apb side: setup before access, held through it

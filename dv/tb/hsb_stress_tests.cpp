@@ -20,9 +20,11 @@ constexpr uint32_t kCounterLast = 0x058;
 
 constexpr uint32_t kBusy = 0x1;
 constexpr uint32_t kDone = 0x2;
+constexpr uint32_t kDrained = 0x10;
+constexpr uint32_t kWalked = 0x20;
 constexpr uint32_t kNarrow = 0x4;
 constexpr uint32_t kError = 0x8;
-constexpr uint32_t kStatusFields = 0xf0f;
+constexpr uint32_t kStatusFields = 0xf3f;
 constexpr uint32_t kAll = 0xffffffffu;
 constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
 constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | kNarrow;
@@ -86,7 +88,7 @@ struct Expect {
   int previous = kMaxRankLog2;
   int modulus() const { return modulus_log2(ways, cap); }
   uint32_t status() const {
-    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone : 0) | (busy ? kBusy : 0);
+    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone | kDrained | kWalked : 0) | (busy ? kBusy : 0);
   }
 };
 
