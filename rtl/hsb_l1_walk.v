@@ -171,12 +171,13 @@ module hsb_l1_walk #(
   assign step_buffer = hold_valid_reg & step_dirty;
   assign step_wb_index = hold_index_reg;
 
-  // The walk claims its share of the write-back buffers only while a dirty line is left in
-  // the way, so fills for the draining groups get every buffer back for the clean tail.
+  // The walk claims its share of the write-back buffers only while it can still step on a
+  // dirty line. Dirty lines it passed over wait for the drain, and the fills of the draining
+  // groups need every buffer meanwhile.
   // The claim leaves from a register, and a take waits for it, so a fill never picks from the
   // walk share in the cycle that the walk takes a buffer.
   wire consume = step_take & step_buffer;
-  wire any_dirty = active_reg & (way_dirty != {L1_SETS{1'b0}});
+  wire any_dirty = active_reg & ((live & way_dirty) != {L1_SETS{1'b0}});
   reg  claim_reg;
   assign l1_mshr_walk_claim = claim_reg;
   assign l1_mshr_walk_take = ~hold_valid_reg & claim_reg & any_dirty & mshr_l1_walk_spare_valid;

@@ -661,12 +661,13 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
   });
 
   // clean lines make every fill of the load rounds allocate, because a fill whose victim is dirty
-  // may complete without allocating when no write-back buffer is free
+  // may complete without allocating when no write-back buffer is free; the lines are taken to I,
+  // because an eighth line left in S holds a way until the fills of the rounds happen to pick it
   auto cleaned = std::make_shared<bool>(false);
   plan->add("set lines cleaned", [set, cleaned](Harness& h) {
     if (!*cleaned) {
       *cleaned = true;
-      for (uint64_t line : set->lines) h.home.start_evict(line, 0, 1u, h.cycle);
+      for (uint64_t line : set->lines) h.home.start_evict(line, 1, 1u, h.cycle);
       return false;
     }
     for (uint64_t line : set->lines)
@@ -851,7 +852,12 @@ TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   ways.fill(0xff);
   wait_filled(plan, mix);
   for (int way : {4, 1, 6}) {
+    // The walk starts at the write and fills skip the way from then on, so the dirty lines
+    // that it writes back must be there at the write: core 0 stores to its whole region again,
+    // which the snoops strip within a few hundred cycles.
     wait_cycles(plan, 500);
+    action(plan, "core 0 refills its region", [mix](Harness&) { mix->fill_next[0] = 0; });
+    wait_filled(plan, mix);
     ways[0] = 0xffu & ~(1u << way);
     procedure(plan, ways, kMaxRankLog2 - 1);
     wait_cycles(plan, 300);
