@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdlib>
 #include <sstream>
 
@@ -86,6 +87,7 @@ void Firmware::sample(Vhsb_top* top, uint64_t cycle) {
     harness->fail("core " + std::to_string(id) + ": apb read " + hex(op.addr) + " returned " + hex(data) + ", expected " +
                   hex(op.expect) + " under mask " + hex(op.mask));
   if (!op.write) harness->regs[id][(op.addr >> 2) & 31] = data;
+  harness->on_apb(id, op, data, error);
   if (op.until && !op.until(data)) {
     phase = 0;
     return;
@@ -132,6 +134,8 @@ Harness::Harness(const TestConfig& test_config) : config(test_config), rng(test_
     firmware[c].id = c;
     firmware[c].harness = this;
   }
+  open_change.fill(-1);
+  way_mask.fill(0xff);
   home.harness = this;
   home.rng.engine.seed(config.seed * 31 + 17);
   checker.harness = this;
@@ -183,6 +187,76 @@ void Harness::read_counters(int core) {
   fw.read(0x020, narrow ? 0x4u : 0x0u, 0xcu);
 }
 
+// change clock and the STATUS rules of DRAINED (bit 4) and WALKED (bit 5), on every access of every test
+void Harness::on_apb(int core, const ApbOp& op, uint32_t data, bool error) {
+  if (error) return;
+  if (op.write && (op.addr == 0x014 || op.addr == 0x018)) {
+    // an accepted write shows that the change before it had ended, even if no read saw done
+    if (open_change[core] >= 0) {
+      ChangeClock& last = change_clocks[static_cast<size_t>(open_change[core])];
+      last.done = cycle;
+      last.ordered = home.ports[core].ordered_requests - last.ordered_base;
+    }
+    ChangeClock clock;
+    clock.core = core;
+    clock.addr = op.addr;
+    clock.written = cycle;
+    clock.disables = op.addr == 0x014 && (way_mask[core] & ~op.data & 0xffu) != 0;
+    clock.ordered_base = home.ports[core].ordered_requests;
+    if (op.addr == 0x014) way_mask[core] = op.data & 0xffu;
+    open_change[core] = static_cast<int>(change_clocks.size());
+    change_clocks.push_back(clock);
+    changed_since_reset[core] = true;
+    return;
+  }
+  if (op.write || op.addr != 0x020) return;
+
+  std::string text = "core " + std::to_string(core) + ": STATUS " + hex(data);
+  bool busy = data & 0x1u;
+  bool done = data & 0x2u;
+  bool drained = data & 0x10u;
+  bool walked = data & 0x20u;
+  if (!changed_since_reset[core]) {
+    if (drained || walked) fail(text + " shows DRAINED or WALKED before any change since reset");
+    return;
+  }
+  if (done && !(drained && walked)) fail(text + " shows done without both DRAINED and WALKED");
+  if (open_change[core] < 0) return;
+  ChangeClock& clock = change_clocks[static_cast<size_t>(open_change[core])];
+  if (!clock.disables && !walked) fail(text + " without WALKED after a change that disables no way");
+  if ((clock.drained && !drained) || (clock.walked && !walked))
+    fail(text + " clears DRAINED or WALKED within a change");
+  if (drained && !clock.drained) clock.drained = cycle;
+  if (walked && !clock.walked) clock.walked = cycle;
+  if (done && !busy) {
+    clock.done = cycle;
+    clock.ordered = home.ports[core].ordered_requests - clock.ordered_base;
+    open_change[core] = -1;
+  }
+}
+
+const ChangeClock* Harness::find_change(int core, uint64_t written) const {
+  for (auto it = change_clocks.rbegin(); it != change_clocks.rend(); ++it)
+    if (it->core == core && it->written == written) return &*it;
+  return nullptr;
+}
+
+const ChangeClock* Harness::open_clock(int core) const {
+  return open_change[core] < 0 ? nullptr : &change_clocks[static_cast<size_t>(open_change[core])];
+}
+
+// total, drain (write to DRAINED), walk (write to WALKED), revisit (done less the later of the two) and
+// the ordered requests between the write and done
+std::string Harness::change_breakdown(int core, uint64_t written, uint64_t done) const {
+  std::string text = std::to_string(done - written) + " cycles";
+  const ChangeClock* clock = find_change(core, written);
+  if (!clock || !clock->drained || !clock->walked) return text + " (DRAINED or WALKED never read)";
+  uint64_t later = std::max(clock->drained, clock->walked);
+  uint64_t ordered = clock->done ? clock->ordered : home.ports[core].ordered_requests - clock->ordered_base;
+  return text + " (drain " + std::to_string(clock->drained - written) + ", walk " + std::to_string(clock->walked - written) +
+         ", revisit " + std::to_string(done > later ? done - later : 0) + ", ordered requests " + std::to_string(ordered) + ")";
+}
+
 void Harness::check_reset_outputs(int core) {
   // before the first clock edge at power-on no synchronous reset can have acted
   if (cycle == 0) return;
@@ -226,6 +300,10 @@ void Harness::apply_resets() {
       firmware[c].ops.clear();
       firmware[c].phase = 0;
       checker.on_reset(c, cycle + 1, home);
+      if (open_change[c] >= 0) change_clocks[static_cast<size_t>(open_change[c])].abandoned = true;
+      open_change[c] = -1;
+      way_mask[c] = 0xff;
+      changed_since_reset[c] = false;
       in_reset[c] = true;
       reset_left[c] = event.length;
       cover["block reset"]++;

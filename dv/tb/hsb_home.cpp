@@ -83,6 +83,7 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
     msg.when = port.last_in_when = std::max(port.last_in_when, cycle + latency());
     port.inbound.push_back(msg);
     harness->cover[std::string("request opcode ") + std::to_string(opcode)]++;
+    if (opcode == 1 || opcode == 2) port.ordered_requests++;
     if (on_request) on_request(core, opcode, line, cycle);
   }
   port.req_hold = req_valid && !port.req_ready;
@@ -458,6 +459,11 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         break;
       case HomeTxn::Type::ReadUnique:
       case HomeTxn::Type::Prefetch:
+        if (txn.type == HomeTxn::Type::Prefetch && config.nack_prefetch_lines.count(txn.line)) {
+          txn.nacked = true;
+          harness->cover["prefetch nacked by the home node"]++;
+          break;
+        }
         if (entry.owner == txn.core) entry.owner = -1;
         entry.holders &= ~bit;
         for (int c = 0; c < kCores; ++c)
@@ -491,6 +497,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
   }
 
   // snoops answered, grant
+  if (hold_grant(txn)) return;
   Line& data = mem(txn.line);
   uint64_t slow = config.slow_lines.count(txn.line) ? config.slow_extra : 0;
   switch (txn.type) {
@@ -667,6 +674,7 @@ void Home::step(uint64_t cycle) {
     }
   }
   release_goaheads(cycle);
+  release_grants(cycle);
 
   // oldest front request first, so filter entries are granted in arrival order
   std::vector<std::pair<int, uint64_t>> lines;
@@ -834,6 +842,7 @@ void Home::home_reset(uint64_t cycle) {
   filter.clear();
   set_back_invalidation.clear();
   pending_lines.clear();
+  held_grants.clear();
 }
 
 void Home::collect_all(uint64_t cycle) { collect_more(cycle); }
@@ -871,6 +880,7 @@ std::string Home::describe() const {
   std::ostringstream out;
   out << "home: " << txns.size() << " transactions";
   if (!held_goaheads.empty()) out << ", " << held_goaheads.size() << " write-back go-aheads held";
+  if (!held_grants.empty()) out << ", " << held_grants.size() << " grants held by the test";
   int shown = 0;
   for (auto& entry : txns) {
     const HomeTxn& txn = entry.second;
@@ -927,4 +937,26 @@ void Home::line_lost(int core, uint64_t line) {
 
 void Home::on_notice(int core, uint64_t line) {
   if (!ports[core].in_reset) line_lost(core, line);
+}
+
+bool Home::hold_grant(const HomeTxn& txn) {
+  bool grant = txn.type != HomeTxn::Type::WriteBack && txn.type != HomeTxn::Type::Evict && !txn.nacked;
+  if (!grant || !config.held_grant_lines.count(txn.line)) return false;
+  if (std::find(held_grants.begin(), held_grants.end(), txn.key) == held_grants.end()) {
+    held_grants.push_back(txn.key);
+    harness->cover["grant held by the test"]++;
+  }
+  return true;
+}
+
+void Home::release_grants(uint64_t cycle) {
+  for (size_t i = 0; i < held_grants.size();) {
+    auto it = txns.find(held_grants[i]);
+    if (it != txns.end() && config.held_grant_lines.count(it->second.line) && !it->second.aborted) {
+      ++i;
+      continue;
+    }
+    held_grants.erase(held_grants.begin() + static_cast<long>(i));
+    if (it != txns.end()) advance(it->second, cycle);
+  }
 }

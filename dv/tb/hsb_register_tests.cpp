@@ -21,6 +21,9 @@ constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
 constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | 0x4u;
 constexpr uint32_t kAll = 0xffffffffu;
 
+// done, DRAINED and WALKED stay set after a change until the next one starts
+constexpr uint32_t kDoneFields = 0x32u;
+
 uint32_t build_value() {
   return static_cast<uint32_t>(log2_of(kSqEntries)) | (static_cast<uint32_t>(log2_of(kSbEntries)) << 6) |
          (static_cast<uint32_t>(kLoadPorts) << 12) | (static_cast<uint32_t>(kCommitWidth) << 14) |
@@ -102,7 +105,7 @@ void error_cases(Harness& h, Firmware& fw) {
   fw.read(kEpoch, 1, kAll);
   fw.write(kRankCap, static_cast<uint32_t>(kMaxRankLog2));
   fw.wait_done();
-  fw.read(kStatus, kStatusReset | 0x2u, kAll);
+  fw.read(kStatus, kStatusReset | kDoneFields, kAll);
   fw.read(kEpoch, 2, kAll);
   fw.write(kWayEnable, 0x1ff);
   fw.wait_done();
@@ -110,13 +113,13 @@ void error_cases(Harness& h, Firmware& fw) {
   fw.read(kEpoch, 3, kAll);
   refused(fw, kWayEnable, 0x00, 0xff);
   refused(fw, kRankCap, 3, static_cast<uint32_t>(kMaxRankLog2));
-  fw.read(kStatus, kStatusReset | 0x2u, kAll);
+  fw.read(kStatus, kStatusReset | kDoneFields, kAll);
 
   // status writes are not refused and change no read-only bit
   fw.write(kStatus, 0xffffffffu);
-  fw.read(kStatus, kStatusReset | 0x2u, kAll);
+  fw.read(kStatus, kStatusReset | kDoneFields, kAll);
   fw.write(kControl, 0);
-  fw.read(kStatus, kStatusReset | 0x2u, kAll);
+  fw.read(kStatus, kStatusReset | kDoneFields, kAll);
 
   // after commit a change that keeps the modulus stays out of narrow mode, and the epoch wraps
   h.boot_firmware(fw.id, true);
@@ -125,7 +128,7 @@ void error_cases(Harness& h, Firmware& fw) {
   for (uint32_t value = 0; value < 4; ++value) refused(fw, kRankCap, value, cap);
   fw.write(kRankCap, cap);
   fw.wait_done();
-  fw.read(kStatus, (cap << 8) | 0x2u, kAll);
+  fw.read(kStatus, (cap << 8) | kDoneFields, kAll);
   fw.read(kEpoch, 1, kAll);
   refused(fw, kWayEnable, 0x3f, 0xff);
   fw.read(kEpoch, 1, kAll);
@@ -145,7 +148,7 @@ void error_cases(Harness& h, Firmware& fw) {
   fw.write(kStatus, 0xfffffff7u);
   fw.read(kStatus, 0x8, 0x8);
   fw.write(kStatus, 0x8);
-  fw.read(kStatus, (cap << 8) | 0x2u, kAll);
+  fw.read(kStatus, (cap << 8) | kDoneFields, kAll);
   fw.read_any(kStatus, [&h](uint32_t, bool) { h.cover["register checks done"]++; });
 }
 

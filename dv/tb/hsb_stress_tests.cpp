@@ -22,7 +22,9 @@ constexpr uint32_t kBusy = 0x1;
 constexpr uint32_t kDone = 0x2;
 constexpr uint32_t kNarrow = 0x4;
 constexpr uint32_t kError = 0x8;
-constexpr uint32_t kStatusFields = 0xf0f;
+constexpr uint32_t kDrained = 0x10;
+constexpr uint32_t kWalked = 0x20;
+constexpr uint32_t kStatusFields = 0xf3f;
 constexpr uint32_t kAll = 0xffffffffu;
 constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
 constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | kNarrow;
@@ -86,7 +88,8 @@ struct Expect {
   int previous = kMaxRankLog2;
   int modulus() const { return modulus_log2(ways, cap); }
   uint32_t status() const {
-    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone : 0) | (busy ? kBusy : 0);
+    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone | kDrained | kWalked : 0) |
+           (busy ? kBusy : 0);
   }
 };
 
@@ -186,11 +189,17 @@ struct Stress {
   std::array<bool, kCores> fence_next{};
 
   uint64_t worst(const std::string& kind) const {
-    uint64_t largest = 0;
+    const ChangeRecord* change = worst_change(kind);
+    return change ? change->done - change->written : 0;
+  }
+
+  const ChangeRecord* worst_change(const std::string& kind) const {
+    const ChangeRecord* found = nullptr;
     for (const ChangeRecord& change : changes)
-      if (!change.abandoned && change.done && (kind.empty() || change.kind == kind))
-        largest = std::max(largest, change.done - change.written);
-    return largest;
+      if (!change.abandoned && change.done && (kind.empty() || change.kind == kind) &&
+          (!found || change.done - change.written > found->done - found->written))
+        found = &change;
+    return found;
   }
 };
 
@@ -1028,19 +1037,22 @@ void every_cycle(Harness& h, StressPtr s) {
 }
 
 std::string figures(Harness& h, StressPtr s) {
-  std::string text = "worst change " + std::to_string(s->worst("")) + " cycles";
-  for (const ChangeRecord& change : s->changes)
-    if (!change.abandoned && change.done && change.done - change.written == s->worst("")) {
-      text += " (" + who(change.core) + change.kind + " written at cycle " + std::to_string(change.written) + ")";
-      break;
-    }
+  std::string text = "worst change ";
+  const ChangeRecord* worst = s->worst_change("");
+  if (worst)
+    text += h.change_breakdown(worst->core, worst->written, worst->done) + " (" + who(worst->core) + worst->kind +
+            " written at cycle " + std::to_string(worst->written) + ")";
+  else
+    text += "none";
   text += " (";
   bool first = true;
   for (const char* kind : {"modulus change", "way disable", "way enable", "repeated write"}) {
     int count = 0;
     for (const ChangeRecord& change : s->changes) count += change.kind == kind && change.done && !change.abandoned;
-    if (!count) continue;
-    text += std::string(first ? "" : ", ") + kind + " " + std::to_string(s->worst(kind)) + " over " + std::to_string(count);
+    const ChangeRecord* change = s->worst_change(kind);
+    if (!change) continue;
+    text += std::string(first ? "" : ", ") + kind + " " + h.change_breakdown(change->core, change->written, change->done) +
+            " over " + std::to_string(count);
     first = false;
   }
   int abandoned = 0;

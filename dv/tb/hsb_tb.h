@@ -218,6 +218,9 @@ struct HomeConfig {
   int storm_depth = 2;
   std::set<uint64_t> slow_lines;
   uint64_t slow_extra = 0;
+  // grants of these lines wait until a test removes the line, and prefetches of these are Nacked
+  std::set<uint64_t> held_grant_lines;
+  std::set<uint64_t> nack_prefetch_lines;
   int outbound_stall_limit = 0;
 };
 
@@ -361,6 +364,8 @@ struct Port {
   int srsp_low_run = 0;
   int wdat_low_run = 0;
   uint64_t max_go_ahead = 0;
+  // ReadUnique and Upgrade requests accepted
+  uint64_t ordered_requests = 0;
 };
 
 class Home {
@@ -417,9 +422,12 @@ class Home {
   std::map<int, int> set_back_invalidation;
   std::set<int> refused_sets;
   std::vector<int> held_goaheads;
+  std::vector<int> held_grants;
   bool goahead_blocked(int core) const;
   bool hold_goahead(const HomeTxn& txn);
   void release_goaheads(uint64_t cycle);
+  bool hold_grant(const HomeTxn& txn);
+  void release_grants(uint64_t cycle);
   void line_lost(int core, uint64_t line);
 };
 
@@ -536,6 +544,21 @@ class Firmware {
   void wait_done(std::function<void(uint32_t, bool)> done = nullptr);
 };
 
+// a change as seen at the APB port: the accepted WAY_ENABLE or RANK_CAP write, then the first STATUS
+// reads that show DRAINED, WALKED and done
+struct ChangeClock {
+  int core = 0;
+  uint32_t addr = 0;
+  bool disables = false;
+  uint64_t written = 0;
+  uint64_t drained = 0;
+  uint64_t walked = 0;
+  uint64_t done = 0;
+  uint64_t ordered_base = 0;
+  uint64_t ordered = 0;
+  bool abandoned = false;
+};
+
 struct ResetEvent {
   uint64_t cycle = 0;
   uint32_t cores = 0;
@@ -586,6 +609,10 @@ class Harness {
   std::array<uint64_t, kCores> ready_low_since{};
   std::array<std::array<uint32_t, 32>, kCores> regs{};
   std::map<std::string, uint64_t> cover;
+  std::vector<ChangeClock> change_clocks;
+  std::array<int, kCores> open_change{};
+  std::array<uint32_t, kCores> way_mask{};
+  std::array<bool, kCores> changed_since_reset{};
 
   explicit Harness(const TestConfig& config);
   ~Harness();
@@ -596,6 +623,10 @@ class Harness {
   int boot_cap() const;
   void boot_firmware(int core, bool commit);
   void read_counters(int core);
+  void on_apb(int core, const ApbOp& op, uint32_t data, bool error);
+  const ChangeClock* find_change(int core, uint64_t written) const;
+  const ChangeClock* open_clock(int core) const;
+  std::string change_breakdown(int core, uint64_t written, uint64_t done) const;
 
  private:
   void tick();
