@@ -33,7 +33,8 @@ Harness
    * - ``dv/tb/hsb_checker.cpp``
      - TSO reference model and final-memory check
    * - ``dv/tb/hsb_harness.cpp``
-     - clocking, reset schedule, APB firmware, run phases and watchdog
+     - clocking, reset schedule, APB firmware, change clock, run phases and
+       watchdog
    * - ``dv/tb/hsb_tests.cpp``
      - the test list
    * - ``dv/tb/hsb_reconfig_tests.cpp``
@@ -114,6 +115,10 @@ unless a notice for it came between the grant and the CompAck. A data grant
 delivered for such a line, with no such event up to its CompAck, is a fill
 that found its line present, and every log counts it under the cover point
 "fill to a line already present" with the request that it answered.
+
+A test can also have the home node hold the grants of named lines until the
+test releases them, and Nack every ReadUniquePrefetch of named lines, as the
+interface allows.
 
 When a block is reset, the home node first takes in the messages already
 accepted from it, answers its open snoops as SnpResp I, ends its requests and
@@ -466,10 +471,44 @@ write of WAY_ENABLE or RANK_CAP on one or more blocks, followed by STATUS reads
 on each of them, back to back, until done is set. The model keeps the expected
 way mask, cap, epoch and narrow bit of every block. Every STATUS read during a
 change must show busy or done but not both, the expected narrow bit and either
-the old or the new M. Once done is set, STATUS must show the new M, and EPOCH,
-WAY_ENABLE and RANK_CAP must read back the expected values. The change time is
-counted from the cycle in which the write completes to the first STATUS read
-that returns done, so it exceeds the block's own time by at most two cycles.
+the old or the new M. Once done is set, STATUS must show the new M with
+DRAINED and WALKED set, and EPOCH, WAY_ENABLE and RANK_CAP must read back the
+expected values.
+
+Every change-time figure is printed as its total and its parts. The harness
+watches every APB access of every block. An accepted write of WAY_ENABLE or
+RANK_CAP opens a change record, and the STATUS reads that follow give the
+first cycle at which DRAINED (bit 4), WALKED (bit 5) and done were read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - cycles or count
+   * - total
+     - from the cycle in which the write completes to the first STATUS read
+       that returns done
+   * - drain
+     - from the write to the first read with DRAINED
+   * - walk
+     - from the write to the first read with WALKED
+   * - revisit
+     - from the later of those two reads to done
+   * - ordered requests
+     - ReadUnique and Upgrade requests that the home node accepted from the
+       block between the write and done
+
+The firmware model reads STATUS back to back while a change runs, one read
+every two cycles, so each figure exceeds the block's own time by at most two
+cycles. A change cut short by a reset of its block is left out. Each test
+prints, for each kind of change, the change that took longest, and its log
+lists every change.
+
+Every STATUS read of every test, the boot and register tests included, is also
+checked against the rules for the two bits: done is never read without DRAINED
+and WALKED, a change that disables no way shows WALKED at every read, neither
+bit clears while its change runs, and both read zero after a reset until the
+first change.
 
 The model runs the firmware procedure in its order: a lower cap on all four
 blocks, each read until done, then WAY_ENABLE on the blocks whose ways change,
@@ -565,6 +604,59 @@ more than four cycles in a row.
        lines that it shares with the others, with a 5,000-cycle watchdog, and
        its CNT_LOCK must rise exactly as much as its CNT_GROUP.
      - locks and groups of each core
+   * - ``dr15_exception_fill``
+     - The cap is ``L1_SETS x 8`` (1,024 large, 512 small). Way 7 of core 0
+       is disabled while seven lines of one set are stored, so they take ways
+       0 to 6, and enabled again, which leaves way 7 empty in every set. Core
+       0 then stores once to every line of a region that fills all eight ways
+       of every other set, and RANK_CAP is rewritten with its value on every
+       core. Core 0 stores to the eight lines of the set as one group. The
+       home node Nacks every prefetch of the last line and holds its grant.
+       Once core 0 sends the ordered ReadUnique for that line, a SnpShared to
+       the line below it must park, which shows the seven other lines locked.
+       WAY_ENABLE then disables way 7 of core 0, and the grant goes out only
+       after STATUS shows WALKED, so its fill can only take the disabled way,
+       behind the walk. No locked line may be written back before done, the
+       first request for the last line after the grant must be its
+       WriteBack, and a load of it after done must miss. Every word of the
+       set and the region is then loaded, and the cap is lowered to
+       ``L1_SETS x 4`` on every core before COMMIT.
+     - change times, release of the grant after the write and after WALKED
+   * - ``dr15_no_exception``
+     - The same at a cap of ``L1_SETS x 4`` (512 large, 256 small), where a
+       group holds at most four lines of a set. The group is the three lowest
+       lines of the set and the last one, and the SnpShared goes to the
+       third. The fill of the last line must evict one of the four unlocked
+       lines (a WriteBack before done), and a load of it after done must hit.
+     - as above
+   * - ``dr16_back_to_back``
+     - Mixed traffic with many store bursts and full snoop traffic on four
+       cores. Each core writes WAY_ENABLE and RANK_CAP in turn with their
+       current values, 24 writes, each as soon as a STATUS read shows the
+       last change done, and reads EPOCH after each. M never changes, so
+       narrow mode must stay off, and the epoch wraps six times.
+     - change times
+   * - ``dr17_commit_before_cap``
+     - At power-on each core writes COMMIT, which must be refused with narrow
+       mode kept, then WAY_ENABLE with its value and, after done, COMMIT
+       again, which must still be refused. After a RANK_CAP write and done,
+       COMMIT must be accepted. Later the cap is lowered on cores 0, 1 and 3,
+       and core 2 is reset in the cycle after a STATUS read shows its own cap
+       change busy, with a store and a load in the first cycle after the
+       reset. Its firmware reads the reset values and writes COMMIT, which
+       must be refused, then the new cap and, after done, COMMIT, which must
+       be accepted. COMMIT is then written on the other cores.
+     - change times
+   * - ``dr18_dr19_change_time_1``, ``_2``
+     - Stores only, on four cores, with every way of every set dirty, 40
+       percent of the stores to the 16 shared lines, and snoops at the
+       highest accepted rate. The procedure lowers the cap from
+       ``L1_SETS x 8`` to ``L1_SETS x 4`` on every core, disables one way on
+       each core and commits, and later enables every way and raises the cap.
+       Each change must be done within 2,000 cycles. In ``_2``,
+       ``m_srsp_ready`` and ``m_wdat_ready`` are high 70 percent of the time.
+     - total, drain, walk and revisit cycles and ordered requests of each
+       change, largest go-ahead
 
 Both builds ran every reconfiguration test with the change sequence, the way
 walk and the ownership prefetches of this release, and all pass. The worst

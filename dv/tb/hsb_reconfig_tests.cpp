@@ -23,7 +23,9 @@ constexpr uint32_t kBusy = 0x1;
 constexpr uint32_t kDone = 0x2;
 constexpr uint32_t kNarrow = 0x4;
 constexpr uint32_t kError = 0x8;
-constexpr uint32_t kStatusFields = 0xf0f;
+constexpr uint32_t kDrained = 0x10;
+constexpr uint32_t kWalked = 0x20;
+constexpr uint32_t kStatusFields = 0xf3f;
 constexpr uint32_t kAll = 0xffffffffu;
 constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
 constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | kNarrow;
@@ -67,7 +69,8 @@ struct BlockState {
   int previous = kMaxRankLog2;
   int modulus() const { return modulus_log2(ways, cap); }
   uint32_t status() const {
-    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone : 0) | (busy ? kBusy : 0);
+    return (static_cast<uint32_t>(modulus()) << 8) | (narrow ? kNarrow : 0) | (done ? kDone | kDrained | kWalked : 0) |
+           (busy ? kBusy : 0);
   }
 };
 
@@ -118,22 +121,37 @@ struct Plan {
   }
 
   uint64_t worst(const std::string& kind) const {
-    uint64_t largest = 0;
-    for (const ChangeTime& change : changes)
-      if (change.kind == kind && change.done) largest = std::max(largest, change.done - change.written);
-    return largest;
+    const ChangeTime* change = worst_change(kind);
+    return change ? change->done - change->written : 0;
   }
 
-  std::string figures() const {
+  const ChangeTime* worst_change(const std::string& kind) const {
+    const ChangeTime* found = nullptr;
+    for (const ChangeTime& change : changes)
+      if (change.kind == kind && change.done && (!found || change.done - change.written > found->done - found->written))
+        found = &change;
+    return found;
+  }
+
+  std::string figures(const Harness& h) const {
     std::string text;
-    for (const char* kind : {"modulus change", "way disable", "way enable"}) {
+    for (const char* kind : {"modulus change", "way disable", "way enable", "repeated write"}) {
       int count = 0;
       for (const ChangeTime& change : changes) count += change.kind == kind && change.done;
-      if (!count) continue;
-      text += std::string(text.empty() ? "" : ", ") + kind + " " + std::to_string(worst(kind)) + " cycles (" +
-              std::to_string(count) + ")";
+      const ChangeTime* change = worst_change(kind);
+      if (!change) continue;
+      text += std::string(text.empty() ? "" : ", ") + kind + " " + h.change_breakdown(change->core, change->written, change->done) +
+              " of " + std::to_string(count);
     }
     return text.empty() ? "no change measured" : "worst write to done: " + text;
+  }
+
+  // every change, one note each, for the log
+  void note_all(Harness& h) const {
+    for (const ChangeTime& change : changes)
+      if (change.done)
+        h.note(core_name(change.core) + change.kind + " written at cycle " + std::to_string(change.written) + ": " +
+               h.change_breakdown(change.core, change.written, change.done));
   }
 };
 
@@ -678,7 +696,7 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
     require_plan(h, plan);
     require_cover(h, "way disable landed while a snoop to the set was parked");
     for (const std::string& text : set->seen) h.note("request in a measured round: " + text);
-    h.figure = plan->figures() + "; requests for the set's lines in " + std::to_string(set->measured_rounds[0]) +
+    h.figure = plan->figures(h) + "; requests for the set's lines in " + std::to_string(set->measured_rounds[0]) +
                " rounds of seven lines " + std::to_string(set->requests[0]) + ", in " + std::to_string(set->measured_rounds[1]) +
                " rounds of eight lines " + std::to_string(set->requests[1]);
     if (set->requests[0] != 0) h.fail("seven lines of the set did not stay in its seven enabled ways: " + h.figure);
@@ -712,7 +730,7 @@ TestConfig firmware_modulus(const std::string& name, uint64_t seed) {
   config.finish = [plan](Harness& h) {
     require_plan(h, plan);
     require_cover(h, "old-epoch group written while a change was busy");
-    h.figure = plan->figures();
+    h.figure = plan->figures(h);
   };
   return config;
 }
@@ -745,7 +763,7 @@ TestConfig firmware_way_disable(const std::string& name, uint64_t seed) {
   finish_plan(plan, 1000);
   config.finish = [plan](Harness& h) {
     require_plan(h, plan);
-    h.figure = plan->figures();
+    h.figure = plan->figures(h);
   };
   return config;
 }
@@ -802,7 +820,7 @@ TestConfig reconfig_time(const std::string& name, uint64_t seed, bool backpressu
     require_plan(h, plan);
     uint64_t go_ahead = largest_go_ahead(h);
     uint64_t worst = std::max(plan->worst("way disable"), plan->worst("modulus change"));
-    h.figure = std::to_string(worst) + " cycles worst change, limit " + std::to_string(kChangeLimit) + " (" + plan->figures() +
+    h.figure = std::to_string(worst) + " cycles worst change, limit " + std::to_string(kChangeLimit) + " (" + plan->figures(h) +
                "); write-backs during way disables " + std::to_string(h.cover["write-back during a way disable"]) +
                ", largest write-back go-ahead " + std::to_string(go_ahead) + " cycles";
     if (go_ahead > kGoAheadLimit) h.fail("home node broke its go-ahead bound, so the change times do not count: " + h.figure);
@@ -862,7 +880,7 @@ TestConfig walk_snoops(const std::string& name, uint64_t seed) {
     uint64_t walked = 0;
     for (uint64_t line : seen->snooped) walked += seen->written_back.count(line);
     if (walked) h.cover["snoop to a line that the walk wrote back"] += walked;
-    h.figure = plan->figures() + "; snoops answered during walks " + std::to_string(seen->in_walk) + ", to dirty lines " +
+    h.figure = plan->figures(h) + "; snoops answered during walks " + std::to_string(seen->in_walk) + ", to dirty lines " +
                std::to_string(h.cover["snoop to a dirty line during a walk"]) + ", clean " +
                std::to_string(h.cover["snoop to a clean line during a walk"]) + ", parked " +
                std::to_string(h.cover["snoop parked on a locked line during a walk"]) + ", written back by the walk " +
@@ -993,7 +1011,7 @@ TestConfig apb_reconfig_errors(const std::string& name, uint64_t seed) {
   config.finish = [plan](Harness& h) {
     require_plan(h, plan);
     require_cover(h, "change busy after the refused writes");
-    h.figure = plan->figures();
+    h.figure = plan->figures(h);
   };
   return config;
 }
@@ -1199,11 +1217,549 @@ TestConfig commit_withheld(const std::string& name, uint64_t seed) {
       text += std::string(c ? ", " : "") + "core " + std::to_string(c) + " " + std::to_string(locks) + " locks for " +
               std::to_string(groups) + " groups";
     }
-    h.figure = plan->figures() + "; after the commit of cores 1 to 3: " + text;
+    h.figure = plan->figures(h) + "; after the commit of cores 1 to 3: " + text;
     uint32_t locks = counts->locks_after[0] - counts->locks[0];
     uint32_t groups = counts->groups_after[0] - counts->groups[0];
     if (groups == 0) h.fail("core 0 wrote no group in narrow mode: " + h.figure);
     if (locks > groups + 1) h.fail("core 0 took more than one lock per group in narrow mode: " + h.figure);
+  };
+  return config;
+}
+
+// instructions injected on one core and a fence, waited for until the core has retired them all
+void run_on(std::shared_ptr<Plan> plan, const std::string& name, int core, std::function<std::vector<Instr>()> body) {
+  auto queued = std::make_shared<bool>(false);
+  plan->add(name, [queued, core, body](Harness& h) {
+    Core& model = h.cores[core];
+    if (!*queued) {
+      *queued = true;
+      for (const Instr& instr : body()) model.inject.push_back(instr);
+      model.inject.push_back(fence());
+      return false;
+    }
+    return model.inject.empty() && !model.pending && model.rob.empty() && model.fences_waiting.empty();
+  });
+}
+
+// dr15: core 0 builds a group in one set whose lines sit outside way 7, except its last line, whose
+// ordered grant the home node holds. Way 7 is disabled while the group holds its locks, and the grant
+// goes out only once STATUS shows WALKED, so the fill comes behind the walk.
+struct SetRequest {
+  int opcode = 0;
+  uint64_t line = 0;
+  uint64_t cycle = 0;
+};
+
+struct ExceptionRun {
+  bool exception = false;
+  std::vector<uint64_t> lines;
+  std::vector<uint64_t> group;
+  std::vector<uint64_t> region;
+  uint64_t top = 0;
+  uint64_t below = 0;
+  bool holding = false;
+  uint64_t ordered_cycle = 0;
+  uint64_t snoop_cycle = 0;
+  int snoop_id = -1;
+  bool parked = false;
+  uint64_t written = 0;
+  uint64_t walked = 0;
+  uint64_t released = 0;
+  uint64_t done = 0;
+  uint64_t probe_start = 0;
+  uint64_t probe_end = 0;
+  uint64_t prepared = 0;
+  std::vector<SetRequest> requests;
+};
+
+constexpr uint64_t kSetBase = 0x90000;
+constexpr uint64_t kSetRegionBase = 0x280000;
+constexpr uint64_t kExceptionSet = 5;
+
+std::vector<Instr> word_loads(const std::vector<uint64_t>& lines) {
+  std::vector<Instr> loads;
+  for (uint64_t line : lines)
+    for (uint64_t word = 0; word < 8; ++word) loads.push_back(load((line << 6) + 8 * word));
+  return loads;
+}
+
+TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception) {
+  auto plan = std::make_shared<Plan>();
+  auto run = std::make_shared<ExceptionRun>();
+  run->exception = exception;
+  int cap = exception ? kMaxRankLog2 : kMaxRankLog2 - 1;
+  TestConfig config = plan_config(name, seed, plan, cap);
+  for (int k = 0; k < kL1Ways; ++k)
+    run->lines.push_back(kSetBase + kExceptionSet + static_cast<uint64_t>(k) * static_cast<uint64_t>(kL1Sets));
+  for (int i = 0; i < kRegionLines; ++i)
+    if (static_cast<uint64_t>(i) % kL1Sets != kExceptionSet) run->region.push_back(kSetRegionBase + static_cast<uint64_t>(i));
+
+  // sets times eight ways fits all eight lines in one group, sets times four only the lowest three and the last
+  run->top = run->lines[kL1Ways - 1];
+  if (exception) {
+    run->group = run->lines;
+  } else {
+    run->group = {run->lines[0], run->lines[1], run->lines[2], run->top};
+  }
+  run->below = run->group[run->group.size() - 2];
+
+  config.setup = [run](Harness& h) {
+    auto mix = std::make_shared<Mix>();
+    mix->shared_rate = 0.6;
+    mix->burst_rate = 0.1;
+    standard_mix(h, mix, 48, false, 0xe);
+    h.checker.add_lines(Pool::Private, run->lines);
+    h.checker.add_lines(Pool::Private, run->region);
+    for (uint64_t line : run->lines) h.checker.private_owner[line] = 0;
+    for (uint64_t line : run->region) h.checker.private_owner[line] = 0;
+    h.cores[0].generator = nullptr;
+    h.cores[0].flush_rate = 0.0;
+    Harness* hp = &h;
+    h.home.on_request = [run, hp](int core, int opcode, uint64_t line, uint64_t cycle) {
+      if (core != 0 || std::find(run->lines.begin(), run->lines.end(), line) == run->lines.end()) return;
+      run->requests.push_back({opcode, line, cycle});
+      if (line == run->top && opcode == 1 && run->holding && !run->ordered_cycle) {
+        run->ordered_cycle = cycle;
+        hp->cover["ordered ReadUnique for the last line of the group"]++;
+      }
+    };
+  };
+
+  config.every_cycle = [plan, run](Harness& h, uint64_t) {
+    plan->run(h);
+    if (!run->holding || !run->written) return;
+    const ChangeClock* clock = h.open_clock(0);
+    if (!clock || clock->written != run->written || !clock->walked) return;
+    run->walked = clock->walked;
+    run->released = h.cycle;
+    run->holding = false;
+    h.home.config.held_grant_lines.clear();
+    h.cover["grant of the group's last line released after WALKED"]++;
+  };
+
+  // way 7 off while the seven lines are stored, so they take ways 0 to 6, then on again and empty
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  ways[0] = 0x7f;
+  wait_cycles(plan, 300);
+  change(plan, 0x1, kWayEnable, ways, "way disable");
+  run_on(plan, "seven lines of the set stored", 0, [run]() {
+    std::vector<Instr> stores;
+    for (int k = 0; k < kL1Ways - 1; ++k) stores.push_back(store(run->lines[static_cast<size_t>(k)] << 6, 3, 0x1000u + k));
+    return stores;
+  });
+  action(plan, "set prepared", [run](Harness& h) { run->prepared = h.cycle; });
+  ways[0] = 0xff;
+  change(plan, 0x1, kWayEnable, ways, "way enable");
+  commit(plan, 0x1);
+  run_on(plan, "region stores", 0, [run]() {
+    std::vector<Instr> stores;
+    for (uint64_t line : run->region) stores.push_back(store((line << 6) + 8 * (line % 8), 3, line * 0x9e3779b97f4a7c15ull));
+    return stores;
+  });
+
+  // the cap first, here rewritten with its value, then the way
+  std::array<uint32_t, kCores> caps;
+  caps.fill(static_cast<uint32_t>(cap));
+  change(plan, 0xf, kRankCap, caps, "repeated write");
+
+  action(plan, "group stores", [run](Harness& h) {
+    h.home.config.held_grant_lines = {run->top};
+    h.home.config.nack_prefetch_lines = {run->top};
+    run->holding = true;
+    Core& core = h.cores[0];
+    for (uint64_t line : run->group) core.inject.push_back(store((line << 6) + 16, 3, h.rng.next()));
+    core.inject.push_back(store((run->group[0] << 6) + 24, 3, h.rng.next()));
+    core.inject.push_back(fence());
+  });
+
+  // locks go in ascending rank, so the ordered request for the last line means every lower line is locked
+  plan->add("snoop parked below the last line", [run](Harness& h) {
+    if (!run->ordered_cycle) return false;
+    Port& port = h.home.ports[0];
+    if (run->snoop_id < 0) {
+      if (run->snoop_cycle) {
+        for (auto& entry : port.snoops)
+          if (entry.second.line == run->below && !entry.second.responded) run->snoop_id = entry.first;
+        if (run->snoop_id < 0 && h.cycle - run->snoop_cycle > 200) h.fail("snoop to the line below the last one never sent");
+        return false;
+      }
+      if (h.home.dir[run->below].active >= 0 || !h.home.dir[run->below].waiting.empty()) return false;
+      h.home.start_evict(run->below, 0, 1u, h.cycle);
+      run->snoop_cycle = h.cycle;
+      return false;
+    }
+    auto it = port.snoops.find(run->snoop_id);
+    if (it == port.snoops.end() || it->second.responded || it->second.line != run->below) {
+      h.fail("snoop to line " + hex(run->below) + " answered while the group waited for its last line, so it was not locked");
+      return false;
+    }
+    if (!it->second.accepted || h.cycle - it->second.accept_cycle < 14) return false;
+    run->parked = true;
+    h.cover["snoop parked below the last line of the group"]++;
+    return true;
+  });
+  plan->on_written = [run](Harness& h, int core) {
+    if (core != 0 || !run->holding || run->written) return;
+    run->written = h.cycle;
+    auto it = h.home.ports[0].snoops.find(run->snoop_id);
+    if (it != h.home.ports[0].snoops.end() && it->second.line == run->below && !it->second.responded)
+      h.cover["way disable written while the group held its locks"]++;
+  };
+  ways[0] = 0x7f;
+  change(plan, 0x1, kWayEnable, ways, "way disable");
+  action(plan, "change done", [plan, run](Harness& h) {
+    run->done = plan->changes[plan->change_index[0]].done;
+    run->probe_start = h.cycle;
+  });
+
+  // the last line must be gone from the disabled way, and with no exception in an enabled way
+  run_on(plan, "load of the last line", 0, [run]() { return std::vector<Instr>{load(run->top << 6)}; });
+  action(plan, "probe done", [run](Harness& h) { run->probe_end = h.cycle; });
+  run_on(plan, "loads of every word of the region and the set", 0, [run]() {
+    std::vector<Instr> loads = word_loads(run->lines);
+    std::vector<Instr> more = word_loads(run->region);
+    loads.insert(loads.end(), more.begin(), more.end());
+    return loads;
+  });
+
+  // the rest of the procedure: every core to the cap of seven ways, then COMMIT
+  if (exception) {
+    std::array<uint32_t, kCores> lower;
+    lower.fill(static_cast<uint32_t>(kMaxRankLog2 - 1));
+    change(plan, 0xf, kRankCap, lower, "modulus change");
+    commit(plan, 0xf);
+  }
+  finish_plan(plan, 500);
+
+  config.finish = [plan, run](Harness& h) {
+    require_plan(h, plan);
+    plan->note_all(h);
+    for (const SetRequest& request : run->requests)
+      if (request.cycle >= run->prepared)
+        h.note("request of core 0 for a line of the set: cycle " + std::to_string(request.cycle) + " opcode " +
+               std::to_string(request.opcode) + " line " + hex(request.line));
+    require_cover(h, "way disable written while the group held its locks");
+    require_cover(h, "grant of the group's last line released after WALKED");
+
+    // the seven lines stay where they were stored until the disable: only Upgrades after a snoop to S
+    for (const SetRequest& request : run->requests)
+      if (request.cycle > run->prepared && request.cycle < run->released && request.line != run->top && request.opcode != 2)
+        h.fail("core 0 sent opcode " + std::to_string(request.opcode) + " for line " + hex(request.line) +
+               " of the set before the grant was released, so the set was not as prepared");
+
+    std::vector<SetRequest> top_after;
+    bool other_written_back = false;
+    for (const SetRequest& request : run->requests) {
+      if (request.cycle < run->released) continue;
+      if (request.line == run->top) top_after.push_back(request);
+      if (request.line != run->top && request.opcode == 4 && request.cycle <= run->done) other_written_back = true;
+    }
+    std::string when = "grant released at cycle " + std::to_string(run->released) + ", " +
+                       std::to_string(run->released - run->written) + " cycles after the way disable and " +
+                       std::to_string(run->released - run->walked) + " after WALKED was read, done at cycle " +
+                       std::to_string(run->done);
+    h.figure = plan->figures(h) + "; " + when;
+    if (run->exception) {
+      // the fill took the disabled way, so the revisit writes the line back before a load can fetch it again
+      bool read_again = false;
+      for (const SetRequest& request : top_after)
+        read_again = read_again || (request.opcode == 0 && request.cycle >= run->probe_start && request.cycle <= run->probe_end);
+      if (other_written_back) h.fail("a locked line of the set was written back before done: " + h.figure);
+      if (top_after.empty() || top_after[0].opcode != 4)
+        h.fail("the last line, filled into the disabled way behind the walk, was not written back first: " + h.figure);
+      if (!read_again) h.fail("a load of the last line after done hit, so the line stayed in the disabled way: " + h.figure);
+    } else {
+      if (!other_written_back)
+        h.fail("no unlocked line of the set was written back for the fill of the last line, so the fill took the "
+               "disabled way: " + h.figure);
+      for (const SetRequest& request : top_after)
+        if (request.cycle <= run->probe_end)
+          h.fail("core 0 sent opcode " + std::to_string(request.opcode) + " for the last line after its fill, so it was "
+                 "not kept in an enabled way: " + h.figure);
+    }
+  };
+  return config;
+}
+
+// dr16: WAY_ENABLE and RANK_CAP rewritten with their values on every core, each write as soon as the
+// last change of that core shows done, under store and snoop traffic
+struct BackToBack {
+  std::array<int, kCores> left{};
+  std::array<int, kCores> count{};
+  std::array<bool, kCores> polling{};
+};
+
+constexpr int kBackToBackChanges = 24;
+
+TestConfig back_to_back(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  auto loop = std::make_shared<BackToBack>();
+  loop->left.fill(kBackToBackChanges);
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  config.setup = [](Harness& h) {
+    auto mix = std::make_shared<Mix>();
+    mix->shared_rate = 0.5;
+    mix->burst_rate = 0.12;
+    mix->load_rate = 0.2;
+    standard_mix(h, mix, 64, false);
+    full_snoop_traffic(h, 0xf, 64);
+  };
+  wait_cycles(plan, 1000);
+  plan->add("back-to-back changes", [plan, loop](Harness& h) {
+    bool finished = true;
+    for (int c = 0; c < kCores; ++c) {
+      if (!loop->left[c] && !loop->polling[c]) continue;
+      finished = false;
+      Firmware& fw = h.firmware[c];
+      if (!fw.idle()) continue;
+      BlockState& block = plan->blocks[c];
+      Harness* hp = &h;
+      if (!loop->polling[c]) {
+        bool way = loop->count[c] % 2 == 0;
+        block.previous = block.modulus();
+        block.epoch = (block.epoch + 1) & 3;
+        block.busy = true;
+        block.done = false;
+        plan->change_index[c] = plan->changes.size();
+        plan->changes.push_back({"repeated write", c, 0, 0});
+        size_t index = plan->changes.size() - 1;
+        apb_write(fw, way ? kWayEnable : kRankCap, way ? block.ways : static_cast<uint32_t>(block.cap), false,
+                  [plan, index, hp](uint32_t, bool) { plan->changes[index].written = hp->cycle; });
+        loop->count[c]++;
+        loop->left[c]--;
+        loop->polling[c] = true;
+        continue;
+      }
+      fw.read_any(kStatus, [plan, loop, hp, c](uint32_t status, bool) {
+        BlockState& state = plan->blocks[c];
+        check_status(*hp, state, c, status);
+        if (!(status & kDone) || (status & kBusy)) return;
+        plan->changes[plan->change_index[c]].done = hp->cycle;
+        state.busy = false;
+        state.done = true;
+        hp->firmware[c].read(kEpoch, static_cast<uint32_t>(state.epoch), kAll);
+        loop->polling[c] = false;
+      });
+    }
+    return finished && firmware_idle(h, 0xf);
+  });
+  finish_plan(plan, 1000);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    plan->note_all(h);
+    h.figure = plan->figures(h);
+  };
+  return config;
+}
+
+// dr17: COMMIT before any RANK_CAP write since reset is refused, at power-on after a WAY_ENABLE change
+// too; later a block is reset in the middle of its cap change and follows the procedure
+void boot_commit_refused(Harness& h, std::shared_ptr<Plan> plan, int core, int cap) {
+  Firmware& fw = h.firmware[core];
+  plan->blocks[core] = BlockState{};
+  Harness* hp = &h;
+  fw.read(kStatus, kStatusReset, kAll);
+  fw.write(kControl, 1, true);
+  fw.read(kStatus, kStatusReset, kAll, [hp](uint32_t, bool) { hp->cover["COMMIT refused at power-on"]++; });
+  fw.write(kWayEnable, 0xff);
+  BlockState& block = plan->blocks[core];
+  block.epoch = 1;
+  block.busy = true;
+  poll_done(h, core, h.cycle + 5000, [hp, plan, core, cap](uint32_t status) {
+    BlockState& state = plan->blocks[core];
+    state.busy = false;
+    state.done = true;
+    check_status(*hp, state, core, status);
+    Firmware& firmware = hp->firmware[core];
+    firmware.write(kControl, 1, true);
+    firmware.read(kStatus, state.status(), kAll,
+                  [hp](uint32_t, bool) { hp->cover["COMMIT refused after a WAY_ENABLE change alone"]++; });
+    firmware.read(kEpoch, 1, kAll);
+    firmware.write(kRankCap, static_cast<uint32_t>(cap));
+    state.previous = state.modulus();
+    state.cap = cap;
+    state.epoch = 2;
+    state.busy = true;
+    state.done = false;
+    poll_done(*hp, core, hp->cycle + 5000, [hp, plan, core](uint32_t after) {
+      BlockState& ready = plan->blocks[core];
+      ready.busy = false;
+      ready.done = true;
+      check_status(*hp, ready, core, after);
+      Firmware& again = hp->firmware[core];
+      again.read(kEpoch, 2, kAll);
+      again.write(kControl, 1);
+      ready.narrow = false;
+      again.read(kStatus, ready.status(), kAll, [hp](uint32_t, bool) { hp->cover["COMMIT accepted after the cap write"]++; });
+    });
+  });
+}
+
+TestConfig commit_before_cap(const std::string& name, uint64_t seed) {
+  auto plan = std::make_shared<Plan>();
+  auto run = std::make_shared<ResetRun>();
+  run->target = 2;
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  int lower = kMaxRankLog2 - 1;
+  config.boot = [plan](Harness& h, int core) { boot_commit_refused(h, plan, core, kMaxRankLog2); };
+  config.setup = [](Harness& h) {
+    auto mix = std::make_shared<Mix>();
+    mix->shared_rate = 0.6;
+    mix->burst_rate = 0.15;
+    standard_mix(h, mix, 64, false);
+  };
+  config.every_cycle = [plan, run](Harness& h, uint64_t) {
+    plan->run(h);
+    int core = run->target;
+    if (h.in_reset[core] && h.cycle > 20 && h.cores[core].inject.empty()) {
+      h.cores[core].inject.push_back(store((kSharedBase << 6) + 8, 3, 0));
+      h.cores[core].inject.push_back(load((kSharedBase + 2) << 6));
+    }
+  };
+  config.on_release = [plan, run, lower](Harness& h, int core) {
+    Firmware& fw = h.firmware[core];
+    plan->blocks[core] = BlockState{};
+    Harness* hp = &h;
+    fw.read(kWayEnable, 0xff, kAll);
+    fw.read(kRankCap, static_cast<uint32_t>(kMaxRankLog2), kAll);
+    fw.read(kEpoch, 0, kAll);
+    fw.read(kStatus, kStatusReset, kAll);
+    fw.write(kControl, 1, true);
+    fw.read(kStatus, kStatusReset, kAll, [hp](uint32_t, bool) { hp->cover["COMMIT refused after a reset in a cap change"]++; });
+    fw.write(kRankCap, static_cast<uint32_t>(lower));
+    BlockState& block = plan->blocks[core];
+    block.previous = block.modulus();
+    block.cap = lower;
+    block.epoch = 1;
+    block.busy = true;
+    poll_done(h, core, h.cycle + 5000, [hp, plan, run, core](uint32_t status) {
+      BlockState& state = plan->blocks[core];
+      state.busy = false;
+      state.done = true;
+      check_status(*hp, state, core, status);
+      Firmware& firmware = hp->firmware[core];
+      firmware.read(kEpoch, 1, kAll);
+      firmware.write(kControl, 1);
+      state.narrow = false;
+      firmware.read(kStatus, state.status(), kAll, [run](uint32_t, bool) { run->recovered = true; });
+    });
+  };
+
+  wait_cycles(plan, 1500);
+  std::array<uint32_t, kCores> caps;
+  caps.fill(static_cast<uint32_t>(lower));
+  uint32_t others = 0xfu & ~(1u << run->target);
+  change(plan, others, kRankCap, caps, "modulus change");
+  plan->add("reset of core 2 in its cap change", [plan, run, lower](Harness& h) {
+    int core = run->target;
+    Firmware& fw = h.firmware[core];
+    BlockState& block = plan->blocks[core];
+    Harness* hp = &h;
+    if (run->stage == 2) return run->recovered;
+    if (!fw.idle() || run->stage == 1) return false;
+    if (++run->attempts > 20) {
+      h.fail(core_name(core) + "no STATUS read caught the cap change busy");
+      return false;
+    }
+    block.previous = block.modulus();
+    block.cap = lower;
+    block.epoch = (block.epoch + 1) & 3;
+    block.narrow = block.narrow || block.modulus() != block.previous;
+    block.busy = true;
+    block.done = false;
+    fw.write(kRankCap, static_cast<uint32_t>(lower));
+    run->stage = 1;
+    fw.read_any(kStatus, [plan, run, hp, core](uint32_t status, bool) {
+      BlockState& state = plan->blocks[core];
+      check_status(*hp, state, core, status);
+      if (!(status & kBusy)) {
+        state.busy = false;
+        state.done = true;
+        run->stage = 0;
+        return;
+      }
+      ResetEvent event;
+      event.cycle = hp->cycle + 1;
+      event.cores = 1u << core;
+      event.length = 4;
+      hp->config.resets.push_back(event);
+      hp->cover["reset of one block while its cap change was busy"]++;
+      run->recovered = false;
+      run->stage = 2;
+    });
+    return false;
+  });
+  commit(plan, others);
+  action(plan, "status of every core", [plan](Harness& h) {
+    for (int c = 0; c < kCores; ++c) read_status(h, plan, c);
+  });
+  wait_idle(plan, 0xf);
+  finish_plan(plan, 1500);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    for (const char* key : {"COMMIT refused at power-on", "COMMIT refused after a WAY_ENABLE change alone",
+                            "COMMIT accepted after the cap write", "reset of one block while its cap change was busy",
+                            "COMMIT refused after a reset in a cap change", "store allocated in the first cycle after reset",
+                            "load issued in the first cycle after reset"})
+      require_cover(h, key);
+    h.figure = plan->figures(h);
+  };
+  return config;
+}
+
+// dr18 and dr19: a way disable at the largest cap as two changes, the cap and then the way, under
+// stores only on four cores with every way dirty and snoops at the highest accepted rate
+TestConfig change_time_pair(const std::string& name, uint64_t seed, bool backpressure) {
+  auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
+  TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
+  auto mix = std::make_shared<Mix>();
+  mix->load_rate = 0.0;
+  mix->shared_rate = 0.4;
+  mix->burst_rate = 0.1;
+  mix->fence_rate = 0.0;
+  mix->max_delay = 1;
+  config.setup = [plan, mix, backpressure](Harness& h) {
+    standard_mix(h, mix, kRegionLines, true);
+    Harness* hp = &h;
+    h.home.on_request = [plan, hp](int core, int opcode, uint64_t, uint64_t) {
+      if (opcode != 4 || !plan->blocks[core].busy) return;
+      if (plan->changes[plan->change_index[core]].kind == "way disable") hp->cover["write-back during a way disable"]++;
+    };
+    for (Core& core : h.cores) {
+      core.flush_rate = 0.0;
+      core.exec_skip_rate = 0.0;
+    }
+    full_snoop_traffic(h, 0xf);
+    h.home.config.valid_gap = 0.0;
+    h.home.config.max_latency = 12;
+    if (backpressure) {
+      h.home.config.storm_ready = false;
+      h.home.config.srsp_ready = 0.7;
+      h.home.config.wdat_ready = 0.7;
+      h.home.config.outbound_stall_limit = 4;
+    }
+  };
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  wait_filled(plan, mix);
+  wait_cycles(plan, 600);
+  for (int c = 0; c < kCores; ++c) ways[c] = 0xffu & ~(1u << ((c + static_cast<int>(seed)) % kL1Ways));
+  procedure(plan, ways, kMaxRankLog2 - 1);
+  wait_cycles(plan, 800);
+  ways.fill(0xff);
+  procedure(plan, ways, kMaxRankLog2);
+  finish_plan(plan, 500);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    plan->note_all(h);
+    uint64_t go_ahead = largest_go_ahead(h);
+    h.figure = plan->figures(h) + "; limit " + std::to_string(kChangeLimit) + " a change, write-backs during way disables " +
+               std::to_string(h.cover["write-back during a way disable"]) + ", largest write-back go-ahead " +
+               std::to_string(go_ahead) + " cycles";
+    if (go_ahead > kGoAheadLimit) h.fail("home node broke its go-ahead bound, so the change times do not count: " + h.figure);
+    require_cover(h, "write-back during a way disable");
   };
   return config;
 }
@@ -1224,5 +1780,13 @@ std::vector<TestCase> reconfig_tests() {
   tests.push_back({"apb_reconfig_errors", 78, [] { return apb_reconfig_errors("apb_reconfig_errors", 78); }});
   tests.push_back({"reset_in_change", 79, [] { return reset_in_change("reset_in_change", 79); }});
   tests.push_back({"commit_withheld", 80, [] { return commit_withheld("commit_withheld", 80); }});
+  tests.push_back({"dr15_exception_fill", 81, [] { return exception_fill("dr15_exception_fill", 81, true); }});
+  tests.push_back({"dr15_no_exception", 82, [] { return exception_fill("dr15_no_exception", 82, false); }});
+  tests.push_back({"dr16_back_to_back", 83, [] { return back_to_back("dr16_back_to_back", 83); }});
+  tests.push_back({"dr17_commit_before_cap", 84, [] { return commit_before_cap("dr17_commit_before_cap", 84); }});
+  for (uint64_t seed : {1ull, 2ull}) {
+    std::string name = "dr18_dr19_change_time_" + std::to_string(seed);
+    tests.push_back({name, 84 + seed, [name, seed] { return change_time_pair(name, 84 + seed, seed == 2); }});
+  }
   return tests;
 }
