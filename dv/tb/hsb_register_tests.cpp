@@ -23,7 +23,6 @@ constexpr uint32_t kChangeDone = 0x32u;
 constexpr uint32_t kStatusReset = (static_cast<uint32_t>(kMaxRankLog2) << 8) | 0x4u;
 constexpr uint32_t kAll = 0xffffffffu;
 
-
 uint32_t build_value() {
   return static_cast<uint32_t>(log2_of(kSqEntries)) | (static_cast<uint32_t>(log2_of(kSbEntries)) << 6) |
          (static_cast<uint32_t>(kLoadPorts) << 12) | (static_cast<uint32_t>(kCommitWidth) << 14) |
