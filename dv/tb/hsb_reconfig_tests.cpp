@@ -1447,12 +1447,14 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
         h.fail("core 0 sent opcode " + std::to_string(request.opcode) + " for line " + hex(request.line) +
                " of the set before the grant was released, so the set was not as prepared");
 
+    // a WriteBack request may leave a few cycles after done, and the probe load brings in no other line
     std::vector<SetRequest> top_after;
     bool other_written_back = false;
+    uint64_t until = run->exception ? run->probe_start : run->probe_end;
     for (const SetRequest& request : run->requests) {
       if (request.cycle < run->released) continue;
       if (request.line == run->top) top_after.push_back(request);
-      if (request.line != run->top && request.opcode == 4 && request.cycle <= run->done) other_written_back = true;
+      if (request.line != run->top && request.opcode == 4 && request.cycle <= until) other_written_back = true;
     }
     std::string when = "grant released at cycle " + std::to_string(run->released) + ", " +
                        std::to_string(run->released - run->written) + " cycles after the way disable and " +
@@ -1464,7 +1466,7 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
       bool read_again = false;
       for (const SetRequest& request : top_after)
         read_again = read_again || (request.opcode == 0 && request.cycle >= run->probe_start && request.cycle <= run->probe_end);
-      if (other_written_back) h.fail("a locked line of the set was written back before done: " + h.figure);
+      if (other_written_back) h.fail("a locked line of the set was written back before the load after done: " + h.figure);
       if (top_after.empty() || top_after[0].opcode != 4)
         h.fail("the last line, filled into the disabled way behind the walk, was not written back first: " + h.figure);
       if (!read_again) h.fail("a load of the last line after done hit, so the line stayed in the disabled way: " + h.figure);
