@@ -729,8 +729,9 @@ A run also fails when a core retires nothing for 20,000 cycles or a change is
 not done 20,000 cycles after its write. The 2,000-cycle change limit is left
 to the reconfiguration time tests.
 
-Each test reports its worst change time, counted as in the reconfiguration
-tests (a refused access can sit between two polls and add a few cycles), and
+Each test reports its worst change time and the worst of each kind, counted
+and broken down as in the reconfiguration tests (a refused access can sit
+between two polls and add a few cycles), and
 the store-to-visibility time. The latter is measured at every fence, from the
 commit of the youngest store before it to its ``s_fence_done``. Stores become
 visible in commit order, so this is the visibility time of that store. Stores
