@@ -171,16 +171,15 @@ module hsb_l1_walk #(
   assign step_buffer = hold_valid_reg & step_dirty;
   assign step_wb_index = hold_index_reg;
 
-  // The walk claims its share of the write-back buffers only while it can still step on a
-  // dirty line. Dirty lines it passed over wait for the drain, and the fills of the draining
-  // groups need every buffer meanwhile.
-  // The claim leaves from a register, and a take waits for it, so a fill never picks from the
-  // walk share in the cycle that the walk takes a buffer.
+  // The walk asks for a write-back buffer only while it can still step on a dirty line.
+  // Dirty lines it passed over wait for the drain, and the fills of the draining groups need
+  // every buffer meanwhile. The claim is made of registers, and a take waits for it, so a
+  // fill never picks the walk's buffer in the cycle that the walk takes it.
   wire consume = step_take & step_buffer;
   wire any_dirty = active_reg & ((live & way_dirty) != {L1_SETS{1'b0}});
   reg  claim_reg;
-  assign l1_mshr_walk_claim = claim_reg;
-  assign l1_mshr_walk_take = ~hold_valid_reg & claim_reg & any_dirty & mshr_l1_walk_spare_valid;
+  assign l1_mshr_walk_claim = claim_reg & ~hold_valid_reg;
+  assign l1_mshr_walk_take = l1_mshr_walk_claim & any_dirty & mshr_l1_walk_spare_valid;
   assign release_valid = active_reg & hold_valid_reg & ~any_dirty & ~step_in_flight;
   assign release_index = hold_index_reg;
 

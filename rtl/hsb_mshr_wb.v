@@ -86,33 +86,37 @@ module hsb_mshr_wb #(
   wire [INDEX_BITS-1:0] send_pick_index;
   wire send_load;
 
-  // While the walk claims buffers it owns the low WB_BUFFERS - 3 ordinary ones and fills keep
-  // the last two, so fills of the draining groups can still evict dirty lines.
+  // The walk takes only from the low WB_BUFFERS - 3 ordinary buffers, so fills always keep the
+  // last two. Fills may also use a free buffer of the walk share, except the one that a walk
+  // waiting for a buffer picks in the same cycle, so the drain is not held to two buffers.
   localparam [WB_BUFFERS-1:0] ORDINARY = {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
   localparam [WB_BUFFERS-1:0] WALK_SHARE = {3'b000, {(WB_BUFFERS - 3) {1'b1}}};
-  wire [WB_BUFFERS-1:0] spare = buffer_free & (walk_claim ? ORDINARY & ~WALK_SHARE : ORDINARY);
   wire [WB_BUFFERS-1:0] walk_spare = buffer_free & WALK_SHARE;
+  reg [WB_BUFFERS-1:0] walk_pick;
+  reg [WB_BUFFERS-1:0] spare;
   reg spare_found;
-  reg walk_spare_found;
   integer n;
 
-  assign spare_valid = spare != {WB_BUFFERS{1'b0}};
   assign walk_spare_valid = walk_spare != {WB_BUFFERS{1'b0}};
+  assign spare_valid = spare != {WB_BUFFERS{1'b0}};
 
-  // first free buffer of each share
+  // last free buffer of the walk share, then the first free one left for a fill
   always @* begin
+    walk_pick = {WB_BUFFERS{1'b0}};
+    walk_spare_index = {INDEX_BITS{1'b0}};
+    for (n = 0; n < WB_BUFFERS; n = n + 1) begin
+      if (walk_spare[n]) begin
+        walk_pick = {{(WB_BUFFERS - 1) {1'b0}}, 1'b1} << n;
+        walk_spare_index = n[INDEX_BITS-1:0];
+      end
+    end
+    spare = buffer_free & ORDINARY & ~(walk_claim ? walk_pick : {WB_BUFFERS{1'b0}});
     spare_found = 1'b0;
     spare_index = {INDEX_BITS{1'b0}};
-    walk_spare_found = 1'b0;
-    walk_spare_index = {INDEX_BITS{1'b0}};
     for (n = 0; n < WB_BUFFERS; n = n + 1) begin
       if (spare[n] && !spare_found) begin
         spare_found = 1'b1;
         spare_index = n[INDEX_BITS-1:0];
-      end
-      if (walk_spare[n] && !walk_spare_found) begin
-        walk_spare_found = 1'b1;
-        walk_spare_index = n[INDEX_BITS-1:0];
       end
     end
   end

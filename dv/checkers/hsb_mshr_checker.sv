@@ -374,8 +374,8 @@ module hsb_mshr_checker #(
   else $error("walk took a buffer outside its share");
 
   a_walk_claim_first :
-  assert property (l1_mshr_walk_claim && fill_reserve |-> 32'(fill_reserve_index) >= WB_BUFFERS - 3)
-  else $error("a fill took a write-back buffer of the walk share during a walk");
+  assert property (l1_mshr_walk_claim && fill_reserve |-> fill_reserve_index != walk_spare_index)
+  else $error("a fill took the write-back buffer that the walk waits for");
 
   a_walk_fill_apart :
   assert property (l1_mshr_walk_take && fill_reserve |-> walk_spare_index != fill_reserve_index)
@@ -383,6 +383,8 @@ module hsb_mshr_checker #(
 
   c_fill_buffer_during_walk :
   cover property (l1_mshr_walk_claim && fill_reserve);
+  c_fill_buffer_of_walk_share :
+  cover property (l1_mshr_walk_claim && fill_reserve && 32'(fill_reserve_index) < WB_BUFFERS - 3);
 
   a_walk_result_reserved :
   assert property (l1_mshr_walk_res_valid |-> wb_reserved_state)

@@ -869,10 +869,12 @@ TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   for (int way : {4, 1, 6}) {
     // The walk starts at the write and fills skip the way from then on, so the dirty lines
     // that it writes back must be there at the write: core 0 stores to its whole region again,
-    // which the snoops strip within a few hundred cycles.
-    wait_cycles(plan, 500);
+    // which the snoops strip within a few hundred cycles. The mix then runs for a while, so
+    // that groups on the shared lines lock and park snoops during the change.
+    wait_cycles(plan, 300);
     action(plan, "core 0 refills its region", [mix](Harness&) { mix->fill_next[0] = 0; });
     wait_filled(plan, mix);
+    wait_cycles(plan, 200);
     ways[0] = 0xffu & ~(1u << way);
     procedure(plan, ways, kMaxRankLog2 - 1);
     wait_cycles(plan, 300);
