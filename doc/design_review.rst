@@ -2,8 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had no part
-in it and worked concrete cases through it. A second review of the plan added
-the rows R1 to R6, and analysis of the design, its protocol models and its random tests
+in it and worked concrete cases through it. A review of the revised
+reconfiguration, which moved the way walk to the start of a change, added
+DR15 to DR19. A second review of the plan added the rows R1 to R6, and analysis of the design, its protocol models and its random tests
 later added R7 to R12. Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it. Test
 names are those of the testbench (see the verification chapter); a row whose
@@ -135,6 +136,65 @@ cover is not yet in the suite says so.
      - The RAM wrapper stacks two 64 x 256 macros; layout runs unit by unit.
      - ``make synth SYN_UNIT=l1 SYN_BUILD=small`` maps each bank to two
        stacked macros; layout not run yet
+   * - DR15
+     - The cap is already 512 and way 7 is disabled, so M does not change. A
+       fill exception keyed on a power-of-two number of old ways lets an
+       old-epoch line into way 7 after the walk has passed its set, done is
+       reported before the drain, and the line is written and lost when the
+       way is powered off.
+     - data loss
+     - Only an old-epoch ordered fill may take the way being disabled, and
+       only when every other enabled way of its set is locked or pinned. Every
+       change waits for its drain, and a set that takes such a fill is walked
+       again after the drain.
+     - top-level ``dr15_exception_fill`` (cap ``L1_SETS x 8``, the fill
+       takes the way behind the walk) and ``dr15_no_exception`` (cap
+       ``L1_SETS x 4``, it never does); assertions ``a_walk_fill_exception``
+       and ``a_disabled_way_empty`` in the L1 checker, cover points
+       ``c_walk_exception_fill`` and ``c_walk_revisit``
+   * - DR16
+     - A change that keeps M reports done before the drain. Repeated changes
+       wrap the two-bit epoch, an old group reads as new and locks under
+       another M while a second hart locks the same two lines in the opposite
+       order.
+     - deadlock
+     - Every change waits for the drain of its old epoch, so at most two
+       epochs are live among the SB entries.
+     - top-level ``dr16_back_to_back``; assertion ``a_two_epochs`` in the
+       top-level checker
+   * - DR17
+     - A block reset in the middle of a cap change comes up at its reset M in
+       narrow mode, and the commit of the procedure ends narrow mode with an M
+       that differs from the other harts, so lines 100 and 600 lock in
+       opposite orders.
+     - deadlock
+     - COMMIT is refused until RANK_CAP has been written since reset.
+     - top-level ``dr17_commit_before_cap``; assertion and cover point
+       ``c_commit_before_cap`` in the cfg checker
+   * - DR18
+     - With the walk overlapped and holding every write-back buffer, prefetch
+       fills over dirty victims complete without allocating and the walk
+       strips prefetched old-epoch lines, so each lock misses in series on the
+       reserved MSHR.
+     - target missed
+     - The walk holds at most ``WB_BUFFERS - 3`` ordinary buffers, and only
+       while a dirty line that it can step on remains in the way. It passes
+       over locked, pinned and head- or next-group lines and visits them
+       again after the drain.
+     - top-level ``dr18_dr19_change_time_1`` and ``_2``, which report the
+       ordered requests of each change; assertions ``a_walk_take_free`` and
+       ``a_walk_claim_first`` in the MSHR checker, cover points
+       ``c_walk_pass_over`` and ``c_walk_revisit``
+   * - DR19
+     - The budget took the longer of drain and walk, but snoops may take
+       three slots and three outbound beats in four, so a walk of 128 dirty
+       lines takes about 1,000 cycles, and a way disable at a cap of 1024 is
+       two changes in series.
+     - budget
+     - The budget is stated per change with the walk's share of slots and
+       beats, and the 2,000-cycle limit applies to each change.
+     - top-level ``dr18_dr19_change_time_1`` and ``_2``, with the limit on
+       each change and its drain, walk and revisit cycles
    * - R1
      - The modulus counts the snoop filter's ways. Two harts each lock one
        line of a two-way filter set and each need a third entry there; the

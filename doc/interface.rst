@@ -631,12 +631,14 @@ returns zero.
      - WO
      - 0
      - [0] COMMIT: write 1 to end narrow mode; refused while a change is busy
+       and until RANK_CAP has been written since reset
    * - 0x020
      - STATUS
      - RO, [3] W1C
      - 0xA04 large, 0x904 small
      - [0] change busy, [1] change done, [2] narrow mode, [3] sticky L2
-       protocol error, [11:8] log2 of the effective rank modulus M
+       protocol error, [4] drained, [5] walked, [11:8] log2 of the effective
+       rank modulus M
    * - 0x024
      - EPOCH
      - RO
@@ -717,31 +719,66 @@ Reconfiguration
 
 Firmware changes the enabled L1 ways and the rank cap while the block runs.
 An accepted write to WAY_ENABLE or RANK_CAP starts a change, and STATUS bit 0
-(busy) is set in the next cycle. The block then goes through these steps:
+(busy) is set in the next cycle. STATUS bits 1, 4 and 5 are cleared when a
+change starts. The change then goes through these steps:
 
 1. The open region is sealed, and EPOCH advances by one (modulo 4). Stores
    that reach the SB after the write carry the new epoch, and no store merges
    into an entry of another epoch.
 2. If the new effective modulus differs from the current one, the block enters
    narrow mode (STATUS bit 2) at once.
-3. Groups of the old epoch drain under the old M, using every way that was
-   enabled before the write. A new-epoch group may prefetch, but it starts its
-   lock phase, and an AMO starts, only after the change is done.
-4. When the SB holds no old-epoch entry, the new way mask and the new M take
-   effect (STATUS bits 11:8 show the new M). If the write disabled a way, the
-   way walk starts: it visits every set of that way, writes back each dirty
-   line, invalidates each valid line and sends a notice for it. From this
-   point on, fills and replacement no longer choose that way, while loads and
-   snoops still find the lines that the walk has not reached yet. A way that
-   the write enabled is invalid and is used from this point on.
-5. When the walk has visited every set (or at once, if no way was disabled),
-   busy clears and STATUS bit 1 (done) is set. Dirty data that the walk moved
-   into write-back buffers may still be on its way to the L2.
+3. If the write disables a way, the way walk starts in the cycle after the
+   write. From the write on, fills and replacement no longer choose that way,
+   except as described below. The walk visits every set of the way, writes
+   back each dirty line, invalidates each valid line and sends a notice for
+   it. Loads and snoops still find the lines that the walk has not reached.
+   When the walk has visited every set once, STATUS bit 5 (walked) is set. A
+   change that disables no way sets it in the cycle after the write.
+4. Groups of the old epoch drain under the old M, using every way that was
+   enabled before the write apart from the way being disabled. A new-epoch
+   group may prefetch, but it starts its lock phase, and an AMO starts, only
+   after the change is done. When the SB holds no entry of the old epoch,
+   STATUS bit 4 (drained) is set, and the new way mask and the new M take
+   effect (STATUS bits 11:8 show the new M). A way that the write enabled is
+   used from this point on. Every change waits for this drain, including one
+   that keeps M and disables no way, so SB entries never carry more than two
+   epochs.
+5. The walk passes over a line that is locked, pinned, or a line of the head
+   or next group of the sequencer, and visits its set again once the old
+   epoch has drained. When drained and walked are both set and every revisit
+   has been made, busy clears and STATUS bit 1 (done) is set. Dirty data that
+   the walk moved into write-back buffers may still be on its way to the L2.
+
+A fill for a line of an old-epoch group may take the way being disabled, but
+only when every other enabled way of its set is locked or pinned. Without this
+exception such a group could not lock all of its lines in one set. It can
+arise only when the old M equals the number of sets times the old number of
+enabled ways (8 to 7 ways at a RANK_CAP of 10 in the large build), and never
+with a RANK_CAP of 9 and 8 ways. A set that takes such a fill after the walk
+has passed it is visited again after the drain. Once done is set, no way
+outside WAY_ENABLE holds a valid line.
+
+The parts of a change are measured from the cycle of the write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - from the write to
+   * - total cycles
+     - STATUS bit 1 (done) set
+   * - drain cycles
+     - STATUS bit 4 (drained) set
+   * - walk cycles
+     - STATUS bit 5 (walked) set
+   * - revisit cycles
+     - done, less the later of drained and walked
 
 Done stays set until the next change starts or the block is reset. Narrow mode
-ends only with a write of COMMIT, which is refused while a change is busy. A
-change that keeps M does not enter narrow mode, and one that restores the M of
-the last commit does not leave it either: only COMMIT ends narrow mode.
+ends only with a write of COMMIT, which is refused while a change is busy and
+until RANK_CAP has been written since reset. A change that keeps M does not
+enter narrow mode, and one that restores the M of the last commit does not
+leave it either: only COMMIT ends narrow mode.
 
 Snoops are accepted by the same rule during a change as at any other time, and
 the answer limit for a snoop to an unlocked line holds throughout. Loads, fills
@@ -761,7 +798,8 @@ The following writes complete with ``s_apb_pslverr`` and change nothing:
      - a change is busy; the value is below 4 or above log2 of
        ``L1_SETS x L1_WAYS``
    * - CONTROL
-     - COMMIT is written as 1 while a change is busy
+     - COMMIT is written as 1 while a change is busy, or before any RANK_CAP
+       write has been accepted since reset
 
 A write of the current value to WAY_ENABLE or RANK_CAP is accepted and runs a
 change like any other, without a walk. MODE, DRAIN_TIMER and WATERMARK writes
@@ -770,13 +808,25 @@ are accepted during a change.
 Write-back budget
 ~~~~~~~~~~~~~~~~~
 
-A change must be done within 2,000 cycles of the write, under full store and
-snoop traffic. Up to one dirty line per set of the disabled way has to be
-written back. While a walk runs it takes the write-back buffers that ordinary
-fills would use, so up to ``WB_BUFFERS - 1`` of its write-backs are in flight
-at once (the last buffer stays with the ordered request), and a fill whose victim is dirty then takes a clean or invalid way or
-completes without allocating. A walk step enters the maintenance pipeline only
-with its write-back buffer reserved.
+A change must be done within 2,000 cycles of its write, under full store and
+snoop traffic. The limit applies to each change, so a way disable at a
+RANK_CAP of 10 is two changes (the cap first, then the way), each with its own
+limit. Up to one dirty line per set of the way being disabled has to be
+written back. Snoops may take three of every four maintenance pipeline slots
+and three of every four outbound data beats, so a walk of a way whose every
+line is dirty takes about 1,000 cycles in the large build. The drain of a full
+SB of prefetched lines takes about as long, and because the walk and the drain
+overlap, a change takes about the longer of the two plus its revisits.
+
+While a dirty line remains in the way being disabled, the walk may hold at
+most ``WB_BUFFERS - 3`` of the ordinary write-back buffers (five with eight
+buffers), so that at least two ordinary buffers stay with fills and fills for
+the draining groups can still evict dirty lines. The walk takes no buffer once
+no dirty line remains in the way, nor while the only dirty lines left are
+those that it passed over and will visit after the drain. The last buffer stays with
+the ordered request. A fill that finds no free buffer for a dirty victim takes
+a clean or invalid way or completes without allocating. A walk step enters the
+maintenance pipeline only with its write-back buffer reserved.
 
 The figure holds when the L2 side gives the go-ahead of every WriteBack within
 40 cycles of accepting its request, except while the home node holds the line
@@ -808,22 +858,25 @@ holds one lock at a time, so it cannot deadlock with harts that still order
 locks by the old M. A hart whose commit is withheld stays in narrow mode and
 keeps working, one lock at a time.
 
-At boot firmware writes RANK_CAP and WAY_ENABLE as needed on every hart, waits
-for done, and writes COMMIT. A hart that is reset alone leaves reset with every
-way enabled, RANK_CAP at its largest value and narrow mode on; firmware writes
-the system's RANK_CAP and the hart's WAY_ENABLE into it, waits for done, and
-writes COMMIT on that hart only.
+At boot, and after a reset of one block, firmware writes RANK_CAP with the
+system's cap (always, even when it equals the reset value), writes WAY_ENABLE
+if the hart's ways differ from the reset value, waits for done, and writes
+COMMIT on that hart. COMMIT is refused until the RANK_CAP write has been
+accepted.
 
 Reset during a change
 ~~~~~~~~~~~~~~~~~~~~~
 
 A reset during a change abandons it. The block leaves reset with the reset
 values of every register (every way enabled, RANK_CAP at its largest value,
-EPOCH 0, busy and done clear, narrow mode on) and every line invalid. Dirty
-lines that the walk had not yet written back are lost like every other dirty
-line, and the L2 side closes the walk's outstanding write-backs as it closes
-every other transaction of the block. Firmware then runs the procedure for a
-hart that is reset alone.
+EPOCH 0, STATUS bits 0, 1, 4 and 5 clear, narrow mode on) and every line
+invalid. Dirty lines that the walk had not yet written back are lost like
+every other dirty line, and the L2 side closes the walk's outstanding
+write-backs as it closes every other transaction of the block. The block stays
+in narrow mode until firmware has run the procedure for a hart that is reset
+alone, because COMMIT is refused until RANK_CAP has been written. A block
+reset in the middle of a cap change therefore never leaves narrow mode under
+its reset M while the other harts use another.
 
 Errors
 ------

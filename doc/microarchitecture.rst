@@ -98,9 +98,12 @@ Configuration signals
    * - ``cfg_drain_timer``, ``cfg_watermark``
      - sealing policy
    * - ``cfg_way_enable``
+     - ways in force: the mask before the change until the old epoch has
+       drained, the written mask after that
+   * - ``cfg_fill_enable``
      - ways that fills and replacement may choose and that the non-allocating
-       fill rule counts; a way being disabled leaves this mask when its walk
-       starts
+       fill rule counts: ``cfg_way_enable`` and the written mask together, so
+       a way being disabled leaves it in the cycle after the write
    * - ``cfg_rank_bits``
      - log2 of the effective rank modulus M; rank = ``line[cfg_rank_bits-1:0]``
    * - ``cfg_epoch``
@@ -113,13 +116,22 @@ Configuration signals
      - high from a change's start until it is done: ``hsb_grp`` starts no lock
        phase and no AMO for an item whose epoch equals ``cfg_epoch``
    * - ``cfg_walk_valid``, ``cfg_walk_way``
-     - level: walk every set of way ``cfg_walk_way``; held until
-       ``l1_walk_done``, then dropped in the next cycle
+     - level from the cycle after a write that disables a way: walk every set
+       of way ``cfg_walk_way``; dropped in the cycle after the change is done
+   * - ``cfg_old_epoch``
+     - a change is busy and its old epoch has not drained; enables the
+       exception fill and holds back the revisits
    * - ``sb_old_epoch`` (from ``hsb_sb``)
      - some valid SB entry carries an epoch other than ``cfg_epoch``
+   * - ``l1_walk_walked`` (from ``hsb_l1``)
+     - level: the first pass has visited or passed over every set
    * - ``l1_walk_done`` (from ``hsb_l1``)
-     - one-cycle pulse: the last walk step has left the maintenance pipeline
-       and every dirty line of the way is in a write-back buffer
+     - level: the old epoch has drained, every revisit has been made, the last
+       walk step has left the maintenance pipeline and every dirty line of the
+       way is in a write-back buffer
+   * - ``grp_l1_head_*``, ``grp_l1_next_*`` (from ``hsb_grp``)
+     - the line registers of the head and next group with a valid bit per
+       slot, read by the walk and by the victim choice of prefetch fills
 
 Event pulses into ``hsb_cfg``: ``sq_ev_commit`` (a bit per lane, store
 committed), ``sb_ev_merge`` (a bit per lane, store merged),
@@ -131,11 +143,11 @@ committed), ``sb_ev_merge`` (a bit per lane, store merged),
 Change sequence
 ---------------
 
-``hsb_cfg`` runs a way-enable or rank-cap change through three states: idle,
-drain and walk. STATUS bit 0 (busy) and ``cfg_lock_hold`` are high in the
-drain and walk states. The WAY_ENABLE and RANK_CAP registers read back the
-value written, while ``cfg_way_enable`` and ``cfg_rank_bits`` keep the values
-in force until the drain ends.
+``hsb_cfg`` tracks a way-enable or rank-cap change with three flags: busy,
+drained and walked. STATUS bit 0 (busy) and ``cfg_lock_hold`` are high from
+the cycle after the write until done. The WAY_ENABLE and RANK_CAP registers
+read back the value written, while ``cfg_way_enable`` and ``cfg_rank_bits``
+keep the values in force until the drain ends.
 
 .. list-table::
    :header-rows: 1
@@ -146,21 +158,24 @@ in force until the drain ends.
      - The write is accepted. The target modulus is computed from the new way
        mask and cap, and the newly disabled way, if any, is recorded.
    * - t+1
-     - The drain state starts. ``cfg_epoch`` shows the new epoch,
-       ``cfg_seal_req`` pulses, and ``cfg_narrow`` is set if the target
-       modulus differs from ``cfg_rank_bits``.
+     - Busy is set. ``cfg_epoch`` shows the new epoch, ``cfg_seal_req``
+       pulses, and ``cfg_narrow`` is set if the target modulus differs from
+       ``cfg_rank_bits``. ``cfg_fill_enable`` drops the way being disabled.
+       With a way to walk, ``cfg_walk_valid`` rises with ``cfg_walk_way``;
+       otherwise walked is set.
    * - d (first cycle from t+1 with ``sb_old_epoch`` low)
      - The drain ends.
    * - d+1
-     - ``cfg_way_enable`` and ``cfg_rank_bits`` (STATUS bits 11:8) take the
-       new values. With a way to walk, ``cfg_walk_valid`` rises with
-       ``cfg_walk_way``. Otherwise busy clears and done is set.
-   * - w (``l1_walk_done``)
-     - The walk ends.
-   * - w+1
+     - Drained is set, ``cfg_old_epoch`` falls, and ``cfg_way_enable`` and
+       ``cfg_rank_bits`` (STATUS bits 11:8) take the new values.
+   * - w (``l1_walk_walked``)
+     - The first pass ends, and walked is set in w+1.
+   * - e (drained, walked, and ``l1_walk_done`` if a walk runs)
+     - The change ends.
+   * - e+1
      - ``cfg_walk_valid`` is low, busy clears and done is set.
 
-A change with an empty SB and no walk is therefore done two cycles after the
+A change with an empty SB and no walk is therefore done three cycles after the
 write. The drain can be decided from t+1 because ``sb_old_epoch`` is
 combinational over the entry flags. An entry written by the SB entry stage in
 cycle t carries the old epoch and is valid in t+1, and a store that reaches
@@ -168,9 +183,13 @@ the entry stage in t+1 or later takes the new epoch. Committed stores that
 are still in the SQ or in the SB acceptance stage at the write join the new
 epoch, which the interface specification allows.
 
-Narrow mode is set only by a change start and cleared only by COMMIT. The
-epoch is two bits wide, and at most two epochs are in the SB at once, because
-a change ends only after the old one has drained.
+Narrow mode is set only by a change start and cleared only by COMMIT. COMMIT
+is refused until a RANK_CAP write has been accepted since reset
+(``cap_written_reg``). The epoch is two bits wide, and at most two epochs are
+in the SB at once, because every change ends only after its old epoch has
+drained and no change starts while one is busy. The checker bound to
+``hsb_top`` asserts that every valid entry carries ``cfg_epoch`` or the epoch
+before it.
 
 Epochs in the SB
 ----------------
@@ -396,11 +415,22 @@ pairs left free by the maintenance pipeline (two offers to one pair: the lower
 port wins). A granted line is written and its state becomes M. A
 ``grp_l1_unlock`` pulse clears every lock bit at once.
 
-Replacement chooses among the enabled ways that are neither locked nor
-pinned, and, for a fill that carries no write-back buffer, not dirty (tree
-pseudo-LRU, updated on fills and hits of the maintenance pipeline). Invalid
-ways are taken first. A fill that finds no such way completes without
-allocating and raises a notice. Its loads have already been answered.
+Replacement chooses among the ways of ``cfg_fill_enable`` that are neither
+locked nor pinned, and, for a fill that carries no write-back buffer, not
+dirty (tree pseudo-LRU, updated on fills and hits of the maintenance
+pipeline). Invalid ways are taken first. A fill that finds no such way
+completes without allocating and raises a notice. Its loads have already been
+answered.
+
+A ReadUniquePrefetch fill (``mshr_l1_fill_prefetch``) also leaves every valid
+way that holds a line of the head group, so the sequencer's own prefetches
+never evict a line that the head group holds or waits to lock. ``hsb_l1_guard``
+finds those ways in M1, beside the tag match: it compares the set of every
+valid slot of ``grp_l1_head_*`` with the fill's set and the low eight tag bits
+of that slot with the tag of every way. Only eight bits are compared to keep
+the check short. A false match only narrows the choice of the prefetch, which
+at worst completes without allocating. Locked and pinned head lines are
+already skipped by the lock and pin bits.
 
 A fill can find its line already present. An ownership prefetch or an
 ordered request may be sent for a line held in S, or in E when a load fill
@@ -418,39 +448,71 @@ Either way the fill counts as allocated and raises no notice.
 Way walk
 --------
 
-The walk of way ``cfg_walk_way`` starts when ``cfg_walk_valid`` rises. The
-walk keeps a pending bit per set, all set at the start. From its second cycle
-on, every pending set whose line in the walked way is invalid is dropped at
-once, but only while the way is out of ``cfg_way_enable``. A fill chooses its
-way in M1 and its state shows from the next cycle, so a line installed under
-the old mask is never dropped unseen. Every other pending set is walked by
-one step through the maintenance pipeline, lowest set first, and its bit
-clears as the step enters.
+The walk of way ``cfg_walk_way`` starts when ``cfg_walk_valid`` rises, in the
+cycle after the write, and overlaps the drain of the old epoch. It keeps a
+pending bit and a revisit bit per set. All pending bits are set at the start,
+and ``l1_walk_walked`` is high once none is left. From its second cycle on,
+every pending set whose line in the walked way is invalid is dropped at once,
+but only while the way is out of ``cfg_fill_enable``. A fill chooses its way
+in M1 and its state shows from the next cycle, so a line installed under the
+old mask is never dropped unseen.
+
+A pending set whose line in the walked way is locked or pinned, or which holds
+a line of the head or next group, is passed over: its pending bit clears and
+its revisit bit is set, without a pipeline slot. The group sets come from a
+register that decodes the set of every valid slot of ``grp_l1_head_*`` and
+``grp_l1_next_*``. It lags the sequencer by a cycle, which can only cost a
+group line a later fetch. The group test applies only while
+``cfg_old_epoch`` is high. Every other pending set is walked by one step
+through the maintenance pipeline, lowest set first, and its bit clears as the
+step enters. Revisit bits become steps, by the same rules, once
+``cfg_old_epoch`` has fallen.
 
 A step for a dirty line enters only while the walk holds a write-back buffer.
-The walk takes one free ordinary buffer at a time (``l1_mshr_walk_take`` with
-``mshr_l1_walk_spare_index``) while a dirty line is pending, and
-``l1_mshr_walk_claim`` keeps ordinary fills from taking buffers for the whole
-walk, so up to seven write-backs of the walk are in flight. In M1 the step
-reads the line's state again, because a snoop may have changed it since M0.
-An invalid line is left alone. A clean line is invalidated. A dirty line is
-invalidated and read in M2, and its data leaves on ``l1_rdata`` in M3 with
-destination victim and the buffer index as tag. Every valid line raises a
-notice.
+The walk takes one free buffer at a time from its share, the lowest
+``WB_BUFFERS - 3`` buffers (``l1_mshr_walk_take`` with
+``mshr_l1_walk_spare_index``, the highest free buffer of the share), and only
+while it can step on a dirty line (one in a pending set, or in a revisit set
+after the drain, and not passed over). ``l1_mshr_walk_claim`` is high while
+the walk holds no buffer and could step on a dirty line in the last cycle. It
+comes from registers, and a take waits for it. While it is high an ordinary
+fill may take any free ordinary buffer except the one that the walk picks, so
+the two never take the same buffer, the last two ordinary buffers stay with
+fills, and buffers of the walk share that the walk does not need serve the
+drain.
+
+In M1 the step reads the line's state, lock and pin again, because a snoop or
+a lock may have changed them since M0. An invalid line is left alone. A
+locked or pinned line is left alone and ``walk_revisit_*`` sets its revisit
+bit. A clean line is invalidated. A dirty line is invalidated and read in M2,
+and its data leaves on ``l1_rdata`` in M3 with destination victim and the
+buffer index as tag. Every line that the step invalidates raises a notice.
 
 ``l1_mshr_walk_res_*`` is valid in M2 for a step that held a buffer: the
 buffer index, whether it now holds a victim, and the line. A held buffer that
 no step needed is released on the same signals while no step is in the
 pipeline. A snoop in M1 behind a step in M2 matches the step's line and is
 answered from that buffer, and the buffer accepts the take in the cycle in
-which it receives the line. ``l1_walk_done`` pulses once no set is pending, no
-step is in the pipeline and no buffer is held.
+which it receives the line. ``l1_walk_done`` rises once no set is pending or
+marked for a revisit, ``cfg_old_epoch`` is low, no step is in the pipeline and
+no buffer is held.
 
-No lock phase or AMO runs during a walk, so no line of the walked way is
-locked or pinned. The checker of ``hsb_l1`` asserts that, and also that no
-fill installs a new line in the walked way, that no set is walked twice, that
-every dirty step carries a buffer, and that the way holds no valid line when
-``l1_walk_done`` pulses.
+Fills skip the walked way from the cycle after the write, because it is out of
+``cfg_fill_enable``. The one exception is an ordered fill (``mshr_l1_fill_lock``)
+while ``cfg_old_epoch`` is high, when every way of ``cfg_fill_enable`` in its
+set is locked or pinned: such a fill may then choose the walked way. New-epoch
+groups start no lock phase during a change, so an ordered fill in that window
+always belongs to an old-epoch group. A pinned fill whose pinned way is the
+walked way and whose copy is gone chooses a victim instead, unless the
+exception holds. Any fill that allocates in the walked way sets the revisit
+bit of its set.
+
+The checker of ``hsb_l1`` asserts that a walk step never evicts a locked or
+pinned line, that a fill takes the walked way only under the exception, that
+no set is walked again before the drain, that every dirty step carries a
+buffer, that the way holds no valid line when ``l1_walk_done`` is high, and
+that no way outside ``cfg_way_enable`` holds a valid line while no change is
+busy. Cover points record the exception fill, a pass-over and a revisit.
 
 Snoop handling
 --------------
@@ -481,9 +543,9 @@ An MSHR holds a line, its request kind, its waiting loads (up to four), the
 data beats received and, for an ordered request, the slot and pinned way.
 When the grant is complete it answers every waiting load on ``s_mret_*``, one
 a cycle, then issues the fill into the pipeline. An ordinary MSHR takes a free
-ordinary write-back buffer for the fill if there is one and no walk claims the
-buffers, and otherwise goes without. The reserved MSHR always uses the
-reserved buffer. After the fill's result it sends CompAck through
+ordinary write-back buffer for the fill if there is one (while the walk
+claims, not the one that it picks), and otherwise goes without. The reserved
+MSHR always uses the reserved buffer. After the fill's result it sends CompAck through
 ``hsb_snp``, releases an unused buffer and frees. A Nack ends the MSHR at once
 with reason 7 to its waiting loads. Because no fill waits for a buffer, the
 completion acknowledgements of two blocks can never wait on each other

@@ -547,7 +547,7 @@ more than four cycles in a row.
        lines locked.
        WAY_ENABLE (way 3, way 6) is written on core 0 while a snoop to the line
        of rank 6 is parked. The change must complete with M halved and narrow
-       mode on. The home node then takes the set's lines to S, and core 0
+       mode on. The home node then takes the set's lines to I, and core 0
        loads seven lines of the set in rounds, which must
        cause no request after three rounds, and then all eight, which must
        cause at least one request a round. Cores 1 to 3 run mixed traffic.
@@ -573,9 +573,11 @@ more than four cycles in a row.
      - worst change time (the test's figure), largest go-ahead
    * - ``dr9_walk_snoops``
      - Core 0 fills its region and runs full snoop traffic while three way
-       disables, each followed by an enable, run on it. Its snoops cover the
-       whole region, so that some of them find lines that the walk writes
-       back. The home node delays
+       disables, each followed by an enable, run on it. Core 0 stores to its
+       whole region again before each disable, because the snoops empty the
+       L1 within a few hundred cycles and fills no longer enter the way after
+       the write. Its snoops cover the whole region, so that some of them find
+       lines that the walk writes back. The home node delays
        every ownership grant of a shared line by 30 cycles, so lock phases and
        drains are long. Snoops answered during
        the changes must include a dirty line, a clean line, a parked line and

@@ -66,11 +66,14 @@ rollback or a central arbiter.
   narrow mode until firmware writes COMMIT.
 - Reconfiguration while running: a WAY_ENABLE or RANK_CAP write seals the open
   region and starts a new epoch, enters narrow mode when the modulus changes,
-  lets old-epoch groups drain under their own modulus, walks the disabled way
-  (dirty lines written back with up to seven write-backs in flight, clean lines
-  invalidated, notices sent) while new-epoch lock phases wait, and reports
-  done; firmware then commits. Snoops are accepted by the same rule
-  throughout.
+  and starts the walk of the disabled way in the next cycle, beside the drain
+  of the old-epoch groups under their own modulus. The walk writes back dirty
+  lines with up to five write-backs in flight, invalidates clean ones, sends
+  notices, passes over locked, pinned and head- or next-group lines and
+  visits them again after the drain. Every change waits for its drain, and
+  STATUS reports the drain, the walk and done; firmware then commits, which
+  is refused until RANK_CAP has been written since reset. New-epoch lock
+  phases wait for done, and snoops are accepted by the same rule throughout.
 
 ## Layout
 
@@ -300,8 +303,6 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - In narrow mode a prefetch for the next group and the head group's ordered
   request were seen evicting each other's line in a set with seven enabled
   ways for about 1,000 cycles before the drain went on.
-- While a walk runs it keeps every ordinary write-back buffer, including
-  during its clean tail, so more fills complete without allocating then.
 - The protocol models stay far below full size (two-way single-set caches,
   two-line groups, two ranks), and a group together with a load miss on one
   block is checked only by a hand run that did not finish.
