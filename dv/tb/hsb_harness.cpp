@@ -256,7 +256,10 @@ void Harness::tick() {
     }
     firmware[c].sample(tops[c], cycle);
     cores[c].sample(cycle);
-    if (tops[c]->s_notice_valid) home.on_notice(c, tops[c]->s_notice_line);
+    if (tops[c]->s_notice_valid) {
+      home.on_notice(c, tops[c]->s_notice_line);
+      if (config.on_notice) config.on_notice(*this, c, tops[c]->s_notice_line);
+    }
     home.sample(c, tops[c], cycle);
   }
   check_assertions();

@@ -322,5 +322,6 @@ std::vector<TestCase> path_tests() {
   tests.push_back({"copy_stream_cold", 61, [] { return copy_stream_cold("copy_stream_cold", 61); }});
   tests.push_back({"fill_no_wb_buffer", 62, [] { return fill_no_wb_buffer("fill_no_wb_buffer", 62); }});
   tests.push_back({"fill_line_present", 63, [] { return fill_line_present("fill_line_present", 63); }});
+  for (TestCase& test : lock_tests()) tests.push_back(test);
   return tests;
 }

@@ -560,6 +560,7 @@ struct TestConfig {
   std::function<void(Harness&)> finish;
   std::function<void(Harness&, int)> on_release;
   std::function<void(Harness&, int)> boot;
+  std::function<void(Harness&, int, uint64_t)> on_notice;
 };
 
 class Harness {
@@ -614,6 +615,7 @@ struct TestCase {
 };
 
 std::vector<TestCase> path_tests();
+std::vector<TestCase> lock_tests();
 std::vector<TestCase> all_tests();
 std::vector<TestCase> stream_tests();
 std::vector<TestCase> register_tests();
