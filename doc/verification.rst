@@ -433,6 +433,43 @@ reported as known and not counted.
        at most six requests, because the four freed ways take the four lines
        back
      - both
+   * - ``fill_all_locked``
+     - core 0 runs six rounds at the largest cap. A round first stores to a
+       line N of set 0 and waits for a fence. It then stores once to the
+       eight lines of set 0 of rank 0, ``L1_SETS``, up to 7 x ``L1_SETS``, to
+       six lines of lower rank in other sets, and last to a line W of rank
+       M - 1. Core 1 keeps loading W, so core 0 holds W in S at most, and
+       every grant of W is 300 cycles late. When core 0 sends its ordered
+       request for W, which follows every lower lock, core 0 loads N. In at
+       least one round the grant of N must arrive while that request still
+       waits. Such a round must also bring a notice for N, and the first load
+       of N after the group has been written must send a new ReadShared.
+       Every message takes one cycle. In the small build a group has room for
+       the lines of set 0 only, so W is the one of them with the highest rank
+     - both
+   * - ``fill_all_locked_one_way``
+     - the same rounds after firmware has lowered RANK_CAP to log2
+       ``L1_SETS`` on every core and then disabled seven ways of core 0, one
+       change at a time. M is then ``L1_SETS``, and the group's line of set 0
+       fills its set
+     - both
+   * - ``prefetch_head_group``
+     - core 0 runs in narrow mode from reset with seven ways enabled and the
+       cap at ``L1_SETS`` x 4, the cap of every core. In each round it loads
+       five lines of one set before each of four stores to four other lines
+       of that set, and ends with a fence. Core 1 stores to the four lines and
+       core 2 loads them, and half of the ReadShared grants are in S. Fails
+       when core 0 sends more than two ReadUnique, Upgrade and
+       ReadUniquePrefetch requests together for one of the four lines within
+       a round
+     - both
+   * - ``prefetch_head_group_change``
+     - the same traffic in group mode at the largest cap until cycle 3,000.
+       Firmware then lowers RANK_CAP on every core, disables one way of core
+       0, and writes COMMIT on the other cores only, so core 0 goes on in
+       narrow mode with seven ways. Only the rounds that start after the
+       write are checked
+     - both
 
 Store streams
 ~~~~~~~~~~~~~
@@ -922,6 +959,11 @@ The small build uses ``build/top-small/hsb_tb`` in both lines.
      - 0
      - 0
 
+The table counts the tests that existed at the time of that run. The four
+tests added later (``fill_all_locked``, ``fill_all_locked_one_way``,
+``prefetch_head_group`` and ``prefetch_head_group_change``) were run on
+their own on both builds, and the whole list was not run again.
+
 The DR5 tests make prefetches meet locked lines on purpose, so that some are
 Nacked and loads that joined them replay.
 
@@ -1141,6 +1183,9 @@ Cover points
 The cover points are labelled ``cover property`` statements in the bound
 checkers. A hit is a cycle in which the property held, summed over the four
 cores and both load ports.
+The hits of ``c_fill_all_locked`` were read from the coverage data of its
+two tests alone, which were added after the run that gave the other
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -1208,7 +1253,7 @@ cores and both load ports.
      - 8,110
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
-     - 0 (known miss)
+     - 9 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 3)
    * - ``hsb_l1_checker.c_fill_keep``
      - a data grant that finds its line present dirty or locked and keeps it
      - 0 (known miss)
@@ -1256,11 +1301,6 @@ Known misses
 
    * - point
      - reason
-   * - ``c_fill_all_locked``
-     - No test has a load fill arrive while a group holds every way of its
-       set. ``park_full_locked_set`` locks all eight ways of one set and loads
-       two more lines of it, but none of their fills came while the ways
-       were locked.
    * - ``c_fill_keep``
      - No test delivers a data grant for a line that the block holds dirty
        or locked. ``fill_line_present`` reaches grants to present lines only
@@ -1286,8 +1326,8 @@ Not covered
   the ports.
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
-* The two cover points listed as known misses under Coverage, and the RTL
-  points listed there as not reached.
+* The cover point listed as a known miss under Coverage, and the RTL points
+  listed there as not reached.
 * Functional coverage beyond the counters printed in each log.
 * Full proofs of hsb_grp and hsb_snp, whose proofs are bounded, a proof of
   the answer time of a parked snoop after the unlock, and a proof of the lock

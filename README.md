@@ -279,10 +279,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   that a synthesis run shared, 11 of them in the mutant run, and used 83
   minutes of processor time. It has not been timed on fewer processors.
 - Line coverage counts only procedural code, because Verilator puts no line
-  point on a continuous assignment. Two cover points were never hit
-  (`c_fill_all_locked`, a load fill into a set with every enabled way
-  locked, and `c_fill_keep`, a data grant that finds its line dirty or
-  locked), and both stand in `dv/coverage/known_misses.txt`.
+  point on a continuous assignment. The cover point `c_fill_keep` (a data
+  grant that finds its line dirty or locked) was never hit, and it stands in
+  `dv/coverage/known_misses.txt`.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
@@ -299,7 +298,10 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   more prefetch.
 - In narrow mode a prefetch for the next group and the head group's ordered
   request were seen evicting each other's line in a set with seven enabled
-  ways for about 1,000 cycles before the drain went on.
+  ways for about 1,000 cycles before the drain went on. The tests
+  `prefetch_head_group` and `prefetch_head_group_change`, which fail when a
+  line is fetched more than twice in such a drain, have not reproduced it on
+  either build.
 - While a walk runs it keeps every ordinary write-back buffer, including
   during its clean tail, so more fills complete without allocating then.
 - The protocol models stay far below full size (two-way single-set caches,
