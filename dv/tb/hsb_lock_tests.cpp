@@ -228,8 +228,13 @@ TestConfig fill_all_locked(const std::string& name, uint64_t seed, int ways) {
     };
   };
 
+  // the fill must deliver the load's data before its notice
   config.on_notice = [run](Harness& h, int core, uint64_t line) {
-    if (core == 0 && line == run->loaded) run->notices.push_back(h.cycle);
+    if (core != 0 || line != run->loaded) return;
+    run->notices.push_back(h.cycle);
+    for (const Instr& instr : h.cores[0].rob)
+      if (instr.kind == Kind::Load && (instr.addr >> 6) == line && instr.in_flight)
+        h.fail("notice for line " + hex(line) + " while a load of it still waits for its data");
   };
 
   // a grant of the loaded line counts when the group's ordered request is still waiting for its own grant
