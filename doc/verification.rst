@@ -107,6 +107,10 @@ because it bounds the go-ahead latency only for reconfiguration. A block that
 makes a fill wait for a write-back buffer can then hang with another block,
 each waiting for the other's CompAck.
 
+A test can also name lines whose ownership grants come late by a fixed number
+of cycles: the data grants of ReadUnique and ReadUniquePrefetch and both kinds
+of Upgrade grant. ReadShared grants are not delayed.
+
 The home node also records, for each block, the lines that a completed grant
 installed and that no notice, snoop answered with final state I or WriteBack
 has removed since. A line counts as installed at the CompAck of its grant,
@@ -443,8 +447,9 @@ reported as known and not counted.
        request for W, which follows every lower lock, core 0 loads N. In at
        least one round the grant of N must arrive while that request still
        waits. Such a round must also bring a notice for N, and the first load
-       of N after the group has been written must send a new ReadShared.
-       Every message takes one cycle. In the small build a group has room for
+       of N after the group has been written must send a new ReadShared. No
+       notice for N may come while a load of N waits for its data. Every
+       message takes one cycle. In the small build a group has room for
        the lines of set 0 only, so W is the one of them with the highest rank
      - both
    * - ``fill_all_locked_one_way``
@@ -455,20 +460,21 @@ reported as known and not counted.
      - both
    * - ``prefetch_head_group``
      - core 0 runs in narrow mode from reset with seven ways enabled and the
-       cap at ``L1_SETS`` x 4, the cap of every core. In each round it loads
-       five lines of one set before each of four stores to four other lines
-       of that set, and ends with a fence. Core 1 stores to the four lines and
-       core 2 loads them, and half of the ReadShared grants are in S. Fails
-       when core 0 sends more than two ReadUnique, Upgrade and
-       ReadUniquePrefetch requests together for one of the four lines within
-       a round
+       cap at ``L1_SETS`` x 4, the cap of every core. In each round it
+       stores to five lines of one set, then stores once to each of four
+       other lines of that set with loads of the five before each store, and
+       ends with a fence. Core 1 stores to the four lines and core 2 loads
+       them, and half of the ReadShared grants are in S. Fails when core 0
+       sends more than two ReadUnique, Upgrade and ReadUniquePrefetch
+       requests together for one of the four lines within a round
      - both
    * - ``prefetch_head_group_change``
-     - the same traffic in group mode at the largest cap until cycle 3,000.
-       Firmware then lowers RANK_CAP on every core, disables one way of core
-       0, and writes COMMIT on the other cores only, so core 0 goes on in
-       narrow mode with seven ways. Only the rounds that start after the
-       write are checked
+     - the same traffic in group mode at the largest cap, after core 0 has
+       stored to eight lines of every set. Firmware then lowers RANK_CAP on
+       every core, disables one way of core 0 and writes COMMIT on the other
+       cores only, so core 0 goes on in narrow mode with seven ways while the
+       walk writes back the dirty lines of that way. Only the rounds that start
+       after the RANK_CAP write are checked
      - both
 
 Store streams

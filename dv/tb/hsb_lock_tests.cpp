@@ -18,6 +18,7 @@ constexpr int kPrefetch = 3;
 
 constexpr uint64_t kLockedBase = 0x240000;
 constexpr uint64_t kHeadBase = 0x2c0000;
+constexpr uint64_t kWarmBase = 0x340000;
 constexpr int kLockExtraSet = 8;
 constexpr int kLockExtraLines = 6;
 constexpr int kHeadSet = 9;
@@ -26,7 +27,6 @@ constexpr int kHeadLines = 4;
 
 constexpr uint64_t kGrantDelay = 300;
 constexpr uint64_t kTriggerWait = 3000;
-constexpr uint64_t kChangeCycle = 3000;
 
 bool ordered(int opcode) { return opcode == kReadUnique || opcode == kUpgrade; }
 
@@ -278,9 +278,15 @@ struct HeadRun {
   uint64_t ordered_requests = 0;
   uint64_t prefetches = 0;
   int counted_from = 0;
+  std::vector<uint64_t> warm;
+  bool warm_sent = false;
+  bool warmed = false;
+  bool changed = false;
 };
 
-// narrow from reset with seven ways, or group mode until a cap change and a way disable in mid-stream
+// narrow from reset with seven ways, or group mode until a cap change and a way disable. In the second
+// the way walk holds the write-back buffers while the set's other lines are dirty, so fills there can
+// take only its clean ways
 TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool change) {
   auto run = std::make_shared<HeadRun>();
   const uint64_t sets = static_cast<uint64_t>(kL1Sets);
@@ -288,6 +294,8 @@ TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool chan
     uint64_t line = kHeadBase + static_cast<uint64_t>(kHeadSet) + sets * static_cast<uint64_t>(k);
     (k < kHeadFillers ? run->fillers : run->heads).push_back(line);
   }
+  if (change)
+    for (uint64_t i = 0; i < sets * kL1Ways; ++i) run->warm.push_back(kWarmBase + i);
 
   // seven ways give M of sets x 4, which every hart takes as its cap
   const int cap = log2_of(sets) + 2;
@@ -298,11 +306,16 @@ TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool chan
   config.max_cycles = 100000;
   config.commit_mask = 0xe;
   config.active_cores = 0x7;
-  if (change) {
+  if (!change) {
+    config.boot = [cap](Harness& h, int core) { boot_ways(h, core, cap, core == 0 ? kL1Ways - 1 : kL1Ways, core != 0); };
+  } else {
     run->counted_from = std::numeric_limits<int>::max();
     config.boot = [](Harness& h, int core) { h.boot_firmware(core, true); };
-    config.every_cycle = [cap, run](Harness& h, uint64_t cycle) {
-      if (cycle != kChangeCycle) return;
+
+    // the change starts once core 0 has dirtied a cache worth of lines
+    config.every_cycle = [cap, run](Harness& h, uint64_t) {
+      if (!run->warmed || run->changed) return;
+      run->changed = true;
       run->counted_from = run->round + 1;
       for (int c = 0; c < kCores; ++c) {
         h.firmware[c].write(kRankCap, static_cast<uint32_t>(cap));
@@ -313,25 +326,39 @@ TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool chan
       h.firmware[0].read(kStatus, (static_cast<uint32_t>(cap) << 8) | 0x6u, 0xf0fu);
       for (int c = 1; c < kCores; ++c) h.firmware[c].write(kControl, 1);
     };
-  } else {
-    config.boot = [cap](Harness& h, int core) { boot_ways(h, core, cap, core == 0 ? kL1Ways - 1 : kL1Ways, core != 0); };
   }
 
   config.setup = [run](Harness& h) {
-    h.home.config.min_latency = 6;
-    h.home.config.max_latency = 20;
+    // one-cycle messages until the first round
+    h.home.config.min_latency = 1;
+    h.home.config.max_latency = 1;
     h.home.config.grant_shared_rate = 0.5;
-    h.checker.add_lines(Pool::Private, run->fillers);
-    for (uint64_t line : run->fillers) h.checker.private_owner[line] = 0;
+    std::vector<uint64_t> own = run->fillers;
+    own.insert(own.end(), run->warm.begin(), run->warm.end());
+    h.checker.add_lines(Pool::Private, own);
+    for (uint64_t line : own) h.checker.private_owner[line] = 0;
     h.checker.add_lines(Pool::Shared, run->heads);
 
-    // core 0 reads its fillers so the set stays nearly full, then stores once to each contended line
+    // in each round core 0 dirties its fillers, then stores once to each contended line with loads of the
+    // fillers in between
     auto stage = std::make_shared<int>(0);
     h.cores[0].generator = [&h, run, stage](int, Instr& out) {
       Core& core = h.cores[0];
       if (run->done) return false;
       if (*stage == 0) {
         if (!core_idle(core)) return false;
+        if (!run->warm.empty() && !run->warm_sent) {
+          for (uint64_t line : run->warm) core.inject.push_back(store(line << 6, 3, line));
+          core.inject.push_back(fence());
+          run->warm_sent = true;
+          *stage = 1;
+          return false;
+        }
+        if (!run->warmed) {
+          h.home.config.min_latency = 6;
+          h.home.config.max_latency = 20;
+          run->warmed = true;
+        }
         if (h.stop_stimulus) {
           run->done = true;
           return false;
@@ -339,6 +366,7 @@ TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool chan
         run->round++;
         run->fetches.clear();
         uint64_t word = static_cast<uint64_t>(run->round % 8);
+        for (uint64_t filler : run->fillers) core.inject.push_back(store((filler << 6) + 8 * word, 3, filler + word));
         for (uint64_t line : run->heads) {
           for (uint64_t filler : run->fillers) core.inject.push_back(load((filler << 6) + 8 * word));
           core.inject.push_back(store((line << 6) + 8 * word));
