@@ -9,6 +9,9 @@ module hsb_mshr_wb #(
     input  wire                                      rst,
     input  wire                                      reserve_valid,
     input  wire [            $clog2(WB_BUFFERS)-1:0] reserve_index,
+    input  wire                                      walk_claim,
+    input  wire                                      walk_hold_valid,
+    input  wire [            $clog2(WB_BUFFERS)-1:0] walk_hold_index,
     input  wire                                      ord_reserve,
     input  wire                                      fill_done_valid,
     input  wire [            $clog2(WB_BUFFERS)-1:0] fill_done_index,
@@ -37,6 +40,8 @@ module hsb_mshr_wb #(
     output wire [WB_BUFFERS*`HSB_LINE_ADDR_BITS-1:0] buffer_line,
     output wire                                      spare_valid,
     output reg  [            $clog2(WB_BUFFERS)-1:0] spare_index,
+    output wire                                      walk_spare_valid,
+    output reg  [            $clog2(WB_BUFFERS)-1:0] walk_spare_index,
     output wire                                      take_late_valid,
     output wire [                 SNOOP_ID_BITS-1:0] take_late_id,
     output wire                                      take_push_valid,
@@ -81,14 +86,31 @@ module hsb_mshr_wb #(
   wire [INDEX_BITS-1:0] send_pick_index;
   wire send_load;
 
-  // first free buffer for an ordinary fill
-  wire [WB_BUFFERS-1:0] spare = buffer_free & {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
+  // The walk takes only from the low WB_BUFFERS - 3 ordinary buffers, so fills always keep the
+  // last two. Fills may also use a free buffer of the walk share, except the one that a walk
+  // waiting for a buffer picks in the same cycle, so the drain is not held to two buffers.
+  localparam [WB_BUFFERS-1:0] ORDINARY = {1'b0, {(WB_BUFFERS - 1) {1'b1}}};
+  localparam [WB_BUFFERS-1:0] WALK_SHARE = {3'b000, {(WB_BUFFERS - 3) {1'b1}}};
+  wire [WB_BUFFERS-1:0] walk_spare = buffer_free & WALK_SHARE;
+  reg [WB_BUFFERS-1:0] walk_pick;
+  reg [WB_BUFFERS-1:0] spare;
   reg spare_found;
   integer n;
 
+  assign walk_spare_valid = walk_spare != {WB_BUFFERS{1'b0}};
   assign spare_valid = spare != {WB_BUFFERS{1'b0}};
 
+  // last free buffer of the walk share, then the first free one left for a fill
   always @* begin
+    walk_pick = {WB_BUFFERS{1'b0}};
+    walk_spare_index = {INDEX_BITS{1'b0}};
+    for (n = 0; n < WB_BUFFERS; n = n + 1) begin
+      if (walk_spare[n]) begin
+        walk_pick = {{(WB_BUFFERS - 1) {1'b0}}, 1'b1} << n;
+        walk_spare_index = n[INDEX_BITS-1:0];
+      end
+    end
+    spare = buffer_free & ORDINARY & ~(walk_claim ? walk_pick : {WB_BUFFERS{1'b0}});
     spare_found = 1'b0;
     spare_index = {INDEX_BITS{1'b0}};
     for (n = 0; n < WB_BUFFERS; n = n + 1) begin
@@ -146,6 +168,7 @@ module hsb_mshr_wb #(
       localparam [INDEX_BITS-1:0] INDEX = k;
       wire [STATE_BITS-1:0] state = state_reg[k*STATE_BITS+:STATE_BITS];
       wire reserve = (reserve_valid && (reserve_index == INDEX))
+          || (walk_hold_valid && (walk_hold_index == INDEX))
           || (ord_reserve && (INDEX == RESERVED_INDEX));
       wire fill_done = fill_done_valid && (fill_done_index == INDEX);
       wire walk_done = walk_done_valid && (walk_done_index == INDEX);
