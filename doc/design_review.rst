@@ -2,13 +2,14 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had no part
-in it and worked concrete cases through it. A review of the revised
-reconfiguration, which moved the way walk to the start of a change, added
-DR15 to DR19. A second review of the plan added the rows R1 to R6, and analysis of the design, its protocol models and its random tests
-later added R7 to R12. Each row gives the failing case, its severity, the fix now
-in the design or the reason for none, and the test or run that covers it. Test
-names are those of the testbench (see the verification chapter); a row whose
-cover is not yet in the suite says so.
+in it and worked concrete cases through it (DR1 to DR14). A second review of
+the plan added the rows R1 to R6, and analysis of the design, its protocol
+models and its random tests later added R7 to R12. The revised
+reconfiguration, which starts the way walk at the write of a change, was
+reviewed in the same way and added DR15 to DR19. Each row gives the failing
+case, its severity, the fix now in the design or the reason for none, and the
+test or run that covers it. Test names are those of the testbench (see the
+verification chapter); a row whose cover is not yet in the suite says so.
 
 .. list-table::
    :header-rows: 1

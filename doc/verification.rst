@@ -705,12 +705,14 @@ more than four cycles in a row.
 
 Both builds ran every reconfiguration test with the change sequence, the way
 walk and the ownership prefetches of this release, and all pass. The worst
-figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
-the large build and 1,076, 1,026 and 1,022 cycles in the small build.
-``reconfig_time_2`` missed the limit with 2,136 cycles for a way disable on
-core 2 until a waiting CompAck got a turn on the snoop response channel under
-backpressure. The largest snoop answer age that the snoop checker reported
-over these runs was 9 cycles.
+figures of ``reconfig_time_1`` to ``_3`` are 1,152, 1,192 and 1,540 cycles in
+the large build and 866, 1,716 and 868 cycles in the small build, and in each
+of them the drain is the longest part. ``reconfig_time_2`` missed the limit
+with 2,136 cycles for a way disable on core 2 until a waiting CompAck got a
+turn on the snoop response channel under backpressure, and again with 2,046
+cycles on the small build while the walk kept fills to two write-back buffers
+for the whole drain. The largest snoop answer age that the snoop checker
+reported over these runs was 10 cycles.
 
 Stress tests
 ~~~~~~~~~~~~

@@ -133,10 +133,11 @@ requirements of the block.
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
 | committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.872 | 0.520 |
 | lines of that copy first owned through ReadUniquePrefetch | none | 3,987 of 4,000 | 3,963 of 4,000 |
-| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,806 | 1,076 |
-| the same, worst over every other reconfiguration test | none | 2,166 | 1,074 |
-| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | none | 2,060 / 2,350 | 1,492 / 1,546 |
-| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,575 / 5,035 | 3,088 / 3,289 |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,540 | 1,716 |
+| the same, every line of the way dirty, one limit a change (`dr18_dr19_change_time_1`, `_2`) | at most 2,000 | 1,920 | 874 |
+| the same, worst over every other reconfiguration test | none | 2,536 | 1,094 |
+| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | none | 2,474 / 2,638 | 1,366 / 1,466 |
+| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,285 / 5,700 | 2,774 / 3,255 |
 | largest answer time of a snoop to an unlocked line, cycles, over every top-level test | at most 12 | 9 | 9 |
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
@@ -144,7 +145,9 @@ the copy is `copy_stream_cold`, and the change times come from
 `reconfig_time_1` to `_3` (full store traffic on four harts, snoops at the
 highest accepted rate, every line of the disabled way dirty, the L2 side's
 go-ahead within the bound of the interface specification), `firmware_*`,
-`way_disable_locked*`, `dr9_walk_snoops` and `commit_withheld`, and from the
+`way_disable_locked*`, `dr9_walk_snoops`, `commit_withheld`, `dr15_*`,
+`dr16_back_to_back`, `dr17_commit_before_cap` and `dr18_dr19_change_time_*`,
+and from the
 stress tests `stress_reconfig_*` and `stress_reset_*`, whose random firmware
 mixes way disables, way enables and cap changes (see the verification chapter
 for how each measures). The snoop answer time is taken by
@@ -254,18 +257,19 @@ large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- The 2,000-cycle change target holds in `reconfig_time_1` to `_3` on both
-  builds, but other runs of the large build took longer: in
-  `dr9_walk_snoops` (slow ownership grants for the shared lines, snoops at
-  the highest accepted rate) a way enable took 2,166 cycles and a way disable
-  2,024, and in the random stress tests a modulus change took 2,060 cycles
-  and a way disable 2,014 within the write-back budget, and a way disable
-  2,350 with the outbound channels ready half the time and no bound. Nearly
-  all of it is the drain of the old-epoch groups, whose lock phases wait on
-  ordered requests that the home holds while other harts keep the same lines
-  locked. Two fixes were tried: a walk that starts while the old epoch
-  drains, withdrawn because it broke a passing small-build test, and a turn
-  for a waiting CompAck on the snoop response channel, which is in. The
+- The 2,000-cycle change target holds in `reconfig_time_1` to `_3` and
+  `dr18_dr19_change_time_1` and `_2` on both builds, but other runs of the
+  large build took longer. In `dr16_back_to_back` a rewrite of RANK_CAP with
+  its own value took 2,536 cycles, in `dr9_walk_snoops` a way enable took
+  2,106, and in the random stress tests a way disable took 2,474 cycles
+  within the write-back budget and a modulus change 2,638 with the outbound
+  channels ready half the time and no bound. In every one of them the drain
+  of the old-epoch groups is the whole time (the walk and its revisits end
+  earlier), and those drains wait on ordered requests that the home holds
+  while other harts keep the same lines locked (up to 21 ordered requests in
+  one change). The walk now overlaps the drain, which shortened the walk
+  part, but the small build's `reconfig_time_2` rose from 1,026 to 1,716
+  cycles, all of it in the drain, and no cause has been isolated. The
   figures move by hundreds of cycles with small timing changes.
 - Timing is checked after synthesis only, without placement, wire load or
   clock tree, and there is no `make pnr`. The block is mapped with ABC's
@@ -301,10 +305,12 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   more prefetch.
 - In narrow mode a prefetch for the next group and the head group's ordered
   request were seen evicting each other's line in a set with seven enabled
-  ways for about 1,000 cycles before the drain went on. The tests
-  `prefetch_head_group` and `prefetch_head_group_change`, which fail when a
-  line is fetched more than twice in such a drain, have not reproduced it on
-  either build.
+  ways for about 1,000 cycles before the drain went on. Prefetch fills now
+  leave every way that holds a line of the head group (matched on the low
+  eight tag bits). The tests `prefetch_head_group` and
+  `prefetch_head_group_change`, which fail when a line is fetched more than
+  twice in such a drain, pass on both builds, but they did not reproduce the
+  case without the change either, so no test shows the fix.
 - The protocol models stay far below full size (two-way single-set caches,
   two-line groups, two ranks), and a group together with a load miss on one
   block is checked only by a hand run that did not finish.
