@@ -136,6 +136,8 @@ module hsb_l1_checker #(
     input logic                change_busy,
     input logic                head_old_epoch,
     input logic                walk_revisit_valid,
+    input logic [ L1_SETS-1:0] walk_revisit_sets,
+    input logic [ L1_SETS-1:0] walk_passed,
 
     // cover only
     input logic [L1_WAYS-1:0] set_lock,
@@ -452,9 +454,11 @@ module hsb_l1_checker #(
   c_walk_exception_fill :
   cover property (@(posedge clk) disable iff (rst) fill_leaving);
   c_walk_revisit :
-  cover property (@(posedge clk) disable iff (rst) walk_take && walked_reg[walk_set]);
+  cover property (@(posedge clk) disable iff (rst)
+      walk_take && !cfg_old_epoch && walk_revisit_sets[walk_set]);
   c_walk_pass_over :
-  cover property (@(posedge clk) disable iff (rst) walk_revisit_valid && m1_walk);
+  cover property (@(posedge clk) disable iff (rst)
+      walk_passed != '0 || (walk_revisit_valid && m1_walk));
   c_walk_waits_for_buffer :
   cover property (@(posedge clk) disable iff (rst)
       walk_skip_ok && |walk_dirty_left && !walk_hold_valid && !walk_spare_valid);
@@ -646,6 +650,8 @@ bind hsb_l1 hsb_l1_checker #(
     .change_busy            (hsb_top.cfg_lock_hold),
     .head_old_epoch         (hsb_top.sb_grp_epoch != hsb_top.cfg_epoch),
     .walk_revisit_valid     (walk_revisit_valid),
+    .walk_revisit_sets      (u_walk.revisit_reg),
+    .walk_passed            (u_walk.passed),
     .set_lock               (u_pipe.set_lock),
     // mask as last written by firmware, ahead of the drain that applies it
     .requested_way_enable   (hsb_top.u_cfg.way_enable_reg)
