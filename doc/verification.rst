@@ -33,7 +33,8 @@ Harness
    * - ``dv/tb/hsb_checker.cpp``
      - TSO reference model and final-memory check
    * - ``dv/tb/hsb_harness.cpp``
-     - clocking, reset schedule, APB firmware, run phases and watchdog
+     - clocking, reset schedule, APB firmware, change clock, run phases and
+       watchdog
    * - ``dv/tb/hsb_tests.cpp``
      - the test list
    * - ``dv/tb/hsb_reconfig_tests.cpp``
@@ -107,6 +108,10 @@ because it bounds the go-ahead latency only for reconfiguration. A block that
 makes a fill wait for a write-back buffer can then hang with another block,
 each waiting for the other's CompAck.
 
+A test can also name lines whose ownership grants come late by a fixed number
+of cycles: the data grants of ReadUnique and ReadUniquePrefetch and both kinds
+of Upgrade grant. ReadShared grants are not delayed.
+
 The home node also records, for each block, the lines that a completed grant
 installed and that no notice, snoop answered with final state I or WriteBack
 has removed since. A line counts as installed at the CompAck of its grant,
@@ -114,6 +119,10 @@ unless a notice for it came between the grant and the CompAck. A data grant
 delivered for such a line, with no such event up to its CompAck, is a fill
 that found its line present, and every log counts it under the cover point
 "fill to a line already present" with the request that it answered.
+
+A test can also have the home node hold the grants of named lines until the
+test releases them, and Nack every ReadUniquePrefetch of named lines, as the
+interface allows.
 
 When a block is reset, the home node first takes in the messages already
 accepted from it, answers its open snoops as SnpResp I, ends its requests and
@@ -473,6 +482,45 @@ reported as known and not counted.
        at most six requests, because the four freed ways take the four lines
        back
      - both
+   * - ``fill_all_locked``
+     - core 0 runs six rounds at the largest cap. A round first stores to a
+       line N of set 0 and waits for a fence. It then stores once to the
+       eight lines of set 0 of rank 0, ``L1_SETS``, up to 7 x ``L1_SETS``, to
+       six lines of lower rank in other sets, and last to a line W of rank
+       M - 1. Core 1 keeps loading W, so core 0 holds W in S at most, and
+       every grant of W is 300 cycles late. When core 0 sends its ordered
+       request for W, which follows every lower lock, core 0 loads N. In at
+       least one round the grant of N must arrive while that request still
+       waits. Such a round must also bring a notice for N, and the first load
+       of N after the group has been written must send a new ReadShared. No
+       notice for N may come while a load of N waits for its data. Every
+       message takes one cycle. In the small build a group has room for
+       the lines of set 0 only, so W is the one of them with the highest rank
+     - both
+   * - ``fill_all_locked_one_way``
+     - the same rounds after firmware has lowered RANK_CAP to log2
+       ``L1_SETS`` on every core and then disabled seven ways of core 0, one
+       change at a time. M is then ``L1_SETS``, and the group's line of set 0
+       fills its set
+     - both
+   * - ``prefetch_head_group``
+     - core 0 runs in narrow mode from reset with seven ways enabled and the
+       cap at ``L1_SETS`` x 4, the cap of every core. In each round it
+       stores to five lines of one set, then stores once to each of four
+       other lines of that set with loads of the five before each store, and
+       ends with a fence. Core 1 stores to the four lines and core 2 loads
+       them, and half of the ReadShared grants are in S. Fails when core 0
+       sends more than two ReadUnique, Upgrade and ReadUniquePrefetch
+       requests together for one of the four lines within a round
+     - both
+   * - ``prefetch_head_group_change``
+     - the same traffic in group mode at the largest cap, after core 0 has
+       stored to eight lines of every set. Firmware then lowers RANK_CAP on
+       every core, disables one way of core 0 and writes COMMIT on the other
+       cores only, so core 0 goes on in narrow mode with seven ways while the
+       walk writes back the dirty lines of that way. Only the rounds that start
+       after the RANK_CAP write are checked
+     - both
 
 Store streams
 ~~~~~~~~~~~~~
@@ -506,10 +554,44 @@ write of WAY_ENABLE or RANK_CAP on one or more blocks, followed by STATUS reads
 on each of them, back to back, until done is set. The model keeps the expected
 way mask, cap, epoch and narrow bit of every block. Every STATUS read during a
 change must show busy or done but not both, the expected narrow bit and either
-the old or the new M. Once done is set, STATUS must show the new M, and EPOCH,
-WAY_ENABLE and RANK_CAP must read back the expected values. The change time is
-counted from the cycle in which the write completes to the first STATUS read
-that returns done, so it exceeds the block's own time by at most two cycles.
+the old or the new M. Once done is set, STATUS must show the new M with
+DRAINED and WALKED set, and EPOCH, WAY_ENABLE and RANK_CAP must read back the
+expected values.
+
+Every change-time figure is printed as its total and its parts. The harness
+watches every APB access of every block. An accepted write of WAY_ENABLE or
+RANK_CAP opens a change record, and the STATUS reads that follow give the
+first cycle at which DRAINED (bit 4), WALKED (bit 5) and done were read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - cycles or count
+   * - total
+     - from the cycle in which the write completes to the first STATUS read
+       that returns done
+   * - drain
+     - from the write to the first read with DRAINED
+   * - walk
+     - from the write to the first read with WALKED
+   * - revisit
+     - from the later of those two reads to done
+   * - ordered requests
+     - ReadUnique and Upgrade requests that the home node accepted from the
+       block between the write and done
+
+The firmware model reads STATUS back to back while a change runs, one read
+every two cycles, so each figure exceeds the block's own time by at most two
+cycles. A change cut short by a reset of its block is left out. Each test
+prints, for each kind of change, the change that took longest, and its log
+lists every change.
+
+Every STATUS read of every test, the boot and register tests included, is also
+checked against the rules for the two bits: done is never read without DRAINED
+and WALKED, a change that disables no way shows WALKED at every read, neither
+bit clears while its change runs, and both read zero after a reset until the
+first change.
 
 The model runs the firmware procedure in its order: a lower cap on all four
 blocks, each read until done, then WAY_ENABLE on the blocks whose ways change,
@@ -548,7 +630,7 @@ more than four cycles in a row.
        lines locked.
        WAY_ENABLE (way 3, way 6) is written on core 0 while a snoop to the line
        of rank 6 is parked. The change must complete with M halved and narrow
-       mode on. The home node then takes the set's lines to S, and core 0
+       mode on. The home node then takes the set's lines to I, and core 0
        loads seven lines of the set in rounds, which must
        cause no request after three rounds, and then all eight, which must
        cause at least one request a round. Cores 1 to 3 run mixed traffic.
@@ -574,9 +656,11 @@ more than four cycles in a row.
      - worst change time (the test's figure), largest go-ahead
    * - ``dr9_walk_snoops``
      - Core 0 fills its region and runs full snoop traffic while three way
-       disables, each followed by an enable, run on it. Its snoops cover the
-       whole region, so that some of them find lines that the walk writes
-       back. The home node delays
+       disables, each followed by an enable, run on it. Core 0 stores to its
+       whole region again before each disable, because the snoops empty the
+       L1 within a few hundred cycles and fills no longer enter the way after
+       the write. Its snoops cover the whole region, so that some of them find
+       lines that the walk writes back. The home node delays
        every ownership grant of a shared line by 30 cycles, so lock phases and
        drains are long. Snoops answered during
        the changes must include a dirty line, a clean line, a parked line and
@@ -605,15 +689,71 @@ more than four cycles in a row.
        lines that it shares with the others, with a 5,000-cycle watchdog, and
        its CNT_LOCK must rise exactly as much as its CNT_GROUP.
      - locks and groups of each core
+   * - ``dr15_exception_fill``
+     - The cap is ``L1_SETS x 8`` (1,024 large, 512 small). Way 7 of core 0
+       is disabled while seven lines of one set are stored, so they take ways
+       0 to 6, and enabled again, which leaves way 7 empty in every set. Core
+       0 then stores once to every line of a region that fills all eight ways
+       of every other set, and RANK_CAP is rewritten with its value on every
+       core. Core 0 stores to the eight lines of the set as one group. The
+       home node Nacks every prefetch of the last line and holds its grant.
+       Once core 0 sends the ordered ReadUnique for that line, a SnpShared to
+       the line below it must park, which shows the seven other lines locked.
+       WAY_ENABLE then disables way 7 of core 0, and the grant goes out only
+       after STATUS shows WALKED, so its fill can only take the disabled way,
+       behind the walk. No locked line may be written back before done, the
+       first request for the last line after the grant must be its
+       WriteBack, and a load of it after done must miss. Every word of the
+       set and the region is then loaded, and the cap is lowered to
+       ``L1_SETS x 4`` on every core before COMMIT.
+     - change times, release of the grant after the write and after WALKED
+   * - ``dr15_no_exception``
+     - The same at a cap of ``L1_SETS x 4`` (512 large, 256 small), where a
+       group holds at most four lines of a set. The group is the three lowest
+       lines of the set and the last one, and the SnpShared goes to the
+       third. The fill of the last line must evict one of the four unlocked
+       lines (a WriteBack before done), and a load of it after done must hit.
+     - as above
+   * - ``dr16_back_to_back``
+     - Mixed traffic with many store bursts and full snoop traffic on four
+       cores. Each core writes WAY_ENABLE and RANK_CAP in turn with their
+       current values, 24 writes, each as soon as a STATUS read shows the
+       last change done, and reads EPOCH after each. M never changes, so
+       narrow mode must stay off, and the epoch wraps six times.
+     - change times
+   * - ``dr17_commit_before_cap``
+     - At power-on each core writes COMMIT, which must be refused with narrow
+       mode kept, then WAY_ENABLE with its value and, after done, COMMIT
+       again, which must still be refused. After a RANK_CAP write and done,
+       COMMIT must be accepted. Later the cap is lowered on cores 0, 1 and 3,
+       and core 2 is reset in the cycle after a STATUS read shows its own cap
+       change busy, with a store and a load in the first cycle after the
+       reset. Its firmware reads the reset values and writes COMMIT, which
+       must be refused, then the new cap and, after done, COMMIT, which must
+       be accepted. COMMIT is then written on the other cores.
+     - change times
+   * - ``dr18_dr19_change_time_1``, ``_2``
+     - Stores only, on four cores, with every way of every set dirty, 40
+       percent of the stores to the 16 shared lines, and snoops at the
+       highest accepted rate. The procedure lowers the cap from
+       ``L1_SETS x 8`` to ``L1_SETS x 4`` on every core, disables one way on
+       each core and commits, and later enables every way and raises the cap.
+       Each change must be done within 2,000 cycles. In ``_2``,
+       ``m_srsp_ready`` and ``m_wdat_ready`` are high 70 percent of the time.
+     - total, drain, walk and revisit cycles and ordered requests of each
+       change, largest go-ahead
 
 Both builds ran every reconfiguration test with the change sequence, the way
-walk and the ownership prefetches of this release, and all of them met their
-own checks. ``reconfig_time_2`` is a known failure for its snoop answer figure
-only (see Status). The worst figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
-the large build and 1,076, 1,026 and 1,022 cycles in the small build.
-``reconfig_time_2`` missed the limit with 2,136 cycles for a way disable on
-core 2 until a waiting CompAck got a turn on the snoop response channel under
-backpressure.
+walk and the ownership prefetches of this release, and all pass. The worst
+figures of ``reconfig_time_1`` to ``_3`` are 1,152, 1,192 and 1,540 cycles in
+the large build and 866, 1,716 and 868 cycles in the small build, and in each
+of them the drain is the longest part. ``reconfig_time_2`` missed the limit
+with 2,136 cycles for a way disable on core 2 until a waiting CompAck got a
+turn on the snoop response channel under backpressure, and again with 2,046
+cycles on the small build while the walk kept fills to two write-back buffers
+for the whole drain.
+``reconfig_time_2`` is a known failure for its snoop answer figure only (see
+Status).
 
 Stress tests
 ~~~~~~~~~~~~
@@ -677,8 +817,9 @@ A run also fails when a core retires nothing for 20,000 cycles or a change is
 not done 20,000 cycles after its write. The 2,000-cycle change limit is left
 to the reconfiguration time tests.
 
-Each test reports its worst change time, counted as in the reconfiguration
-tests (a refused access can sit between two polls and add a few cycles), and
+Each test reports its worst change time and the worst of each kind, counted
+and broken down as in the reconfiguration tests (a refused access can sit
+between two polls and add a few cycles), and
 the store-to-visibility time. The latter is measured at every fence, from the
 commit of the youngest store before it to its ``s_fence_done``. Stores become
 visible in commit order, so this is the visibility time of that store. Stores
@@ -1071,6 +1212,11 @@ response was offered for at most one cycle before it was taken, so nearly all
 of the time is counted. The acceptance rule, which allows up to eight
 responses outstanding, does not bound that wait.
 
+The table counts the tests that existed at the time of that run. The four
+tests added later (``fill_all_locked``, ``fill_all_locked_one_way``,
+``prefetch_head_group`` and ``prefetch_head_group_change``) were run on
+their own on both builds, and the whole list was not run again.
+
 The DR5 tests make prefetches meet locked lines on purpose, so that some are
 Nacked and loads that joined them replay.
 
@@ -1290,6 +1436,9 @@ Cover points
 The cover points are labelled ``cover property`` statements in the bound
 checkers. A hit is a cycle in which the property held, summed over the four
 cores and both load ports.
+The hits of ``c_fill_all_locked`` were read from the coverage data of its
+two tests alone, which were added after the run that gave the other
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -1357,7 +1506,7 @@ cores and both load ports.
      - 8,110
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
-     - 0 (known miss)
+     - 9 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 3)
    * - ``hsb_l1_checker.c_fill_keep``
      - a data grant that finds its line present dirty or locked and keeps it
      - 0 (known miss)
@@ -1405,11 +1554,6 @@ Known misses
 
    * - point
      - reason
-   * - ``c_fill_all_locked``
-     - No test has a load fill arrive while a group holds every way of its
-       set. ``park_full_locked_set`` locks all eight ways of one set and loads
-       two more lines of it, but none of their fills came while the ways
-       were locked.
    * - ``c_fill_keep``
      - No test delivers a data grant for a line that the block holds dirty
        or locked. ``fill_line_present`` reaches grants to present lines only
@@ -1435,8 +1579,8 @@ Not covered
   the ports.
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
-* The two cover points listed as known misses under Coverage, and the RTL
-  points listed there as not reached.
+* The cover point listed as a known miss under Coverage, and the RTL points
+  listed there as not reached.
 * Functional coverage beyond the counters printed in each log.
 * Full proofs of hsb_grp and hsb_snp, whose proofs are bounded, a proof of
   the answer time of a parked snoop after the unlock, and a proof of the lock
