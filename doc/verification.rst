@@ -619,7 +619,8 @@ more than four cycles in a row.
        behind the walk. No locked line may be written back before done, the
        first request for the last line after the grant must be its
        WriteBack, and a load of it after done must miss. Every word of the
-       set and the region is then loaded, and the cap is lowered to
+       set's lines is then loaded, and the written word and the next one of
+       every region line, and the cap is lowered to
        ``L1_SETS x 4`` on every core before COMMIT.
      - change times, release of the grant after the write and after WALKED
    * - ``dr15_no_exception``
@@ -632,9 +633,9 @@ more than four cycles in a row.
    * - ``dr16_back_to_back``
      - Mixed traffic with many store bursts and full snoop traffic on four
        cores. Each core writes WAY_ENABLE and RANK_CAP in turn with their
-       current values, 24 writes, each as soon as a STATUS read shows the
+       current values, 16 writes, each as soon as a STATUS read shows the
        last change done, and reads EPOCH after each. M never changes, so
-       narrow mode must stay off, and the epoch wraps six times.
+       narrow mode must stay off, and the epoch wraps four times.
      - change times
    * - ``dr17_commit_before_cap``
      - At power-on each core writes COMMIT, which must be refused with narrow

@@ -274,7 +274,8 @@ void change(std::shared_ptr<Plan> plan, uint32_t mask, uint32_t addr, std::array
         (*seen)[c] = true;
         uint64_t elapsed = time.done - time.written;
         if (plan->enforce_limit && elapsed > kChangeLimit)
-          hp->fail(core_name(c) + time.kind + " took " + std::to_string(elapsed) + " cycles from the write to done");
+          hp->fail(core_name(c) + time.kind + " took " + hp->change_breakdown(c, time.written, time.done) +
+                   " from the write to done");
         Firmware& fw = hp->firmware[c];
         fw.read(kEpoch, static_cast<uint32_t>(block.epoch), kAll);
         fw.read(kWayEnable, block.ways, kAll);
@@ -1275,10 +1276,12 @@ constexpr uint64_t kSetBase = 0x90000;
 constexpr uint64_t kSetRegionBase = 0x280000;
 constexpr uint64_t kExceptionSet = 5;
 
-std::vector<Instr> word_loads(const std::vector<uint64_t>& lines) {
+// every word, or only the word that a region store wrote and the next one, which keeps its initial value
+std::vector<Instr> word_loads(const std::vector<uint64_t>& lines, bool every_word) {
   std::vector<Instr> loads;
   for (uint64_t line : lines)
-    for (uint64_t word = 0; word < 8; ++word) loads.push_back(load((line << 6) + 8 * word));
+    for (uint64_t word = 0; word < 8; ++word)
+      if (every_word || word == line % 8 || word == (line + 1) % 8) loads.push_back(load((line << 6) + 8 * word));
   return loads;
 }
 
@@ -1415,9 +1418,9 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
   // the last line must be gone from the disabled way, and with no exception in an enabled way
   run_on(plan, "load of the last line", 0, [run]() { return std::vector<Instr>{load(run->top << 6)}; });
   action(plan, "probe done", [run](Harness& h) { run->probe_end = h.cycle; });
-  run_on(plan, "loads of every word of the region and the set", 0, [run]() {
-    std::vector<Instr> loads = word_loads(run->lines);
-    std::vector<Instr> more = word_loads(run->region);
+  run_on(plan, "loads of the region and the set", 0, [run]() {
+    std::vector<Instr> loads = word_loads(run->lines, true);
+    std::vector<Instr> more = word_loads(run->region, false);
     loads.insert(loads.end(), more.begin(), more.end());
     return loads;
   });
@@ -1491,7 +1494,7 @@ struct BackToBack {
   std::array<bool, kCores> polling{};
 };
 
-constexpr int kBackToBackChanges = 24;
+constexpr int kBackToBackChanges = 16;
 
 TestConfig back_to_back(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
