@@ -618,9 +618,9 @@ more than four cycles in a row.
        after STATUS shows WALKED, so its fill can only take the disabled way,
        behind the walk. No locked line may be written back before done, the
        first request for the last line after the grant must be its
-       WriteBack, and a load of it after done must miss. Every word of the
-       set's lines is then loaded, and the written word and the next one of
-       every region line, and the cap is lowered to
+       WriteBack, and a load of it after done must miss. Core 0 then loads
+       every word of the set's lines and, of every region line, the word that
+       it wrote and the next one. Last, the cap is lowered to
        ``L1_SETS x 4`` on every core before COMMIT.
      - change times, release of the grant after the write and after WALKED
    * - ``dr15_no_exception``
