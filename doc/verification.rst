@@ -616,7 +616,9 @@ more than four cycles in a row.
        the line below it must park, which shows the seven other lines locked.
        WAY_ENABLE then disables way 7 of core 0, and the grant goes out only
        after STATUS shows WALKED, so its fill can only take the disabled way,
-       behind the walk. No locked line may be written back before done, the
+       behind the walk. Core 0 has no other write-back while the change
+       runs, so at most ``WB_BUFFERS - 3`` of its ordinary write-back buffers
+       may be busy at once. No locked line may be written back before done, the
        first request for the last line after the grant must be its
        WriteBack, and a load of it after done must miss. Core 0 then loads
        every word of the set's lines and, of every region line, the word that

@@ -1269,6 +1269,7 @@ struct ExceptionRun {
   uint64_t probe_start = 0;
   uint64_t probe_end = 0;
   uint64_t prepared = 0;
+  size_t walk_writebacks = 0;
   std::vector<SetRequest> requests;
 };
 
@@ -1329,8 +1330,17 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
 
   config.every_cycle = [plan, run](Harness& h, uint64_t) {
     plan->run(h);
-    if (!run->holding || !run->written) return;
     const ChangeClock* clock = h.open_clock(0);
+
+    // core 0 has no fill with a dirty victim while its way disable runs, so every ordinary
+    // write-back buffer in use holds a walk write-back
+    if (run->written && clock && clock->written == run->written) {
+      size_t ordinary = 0;
+      for (auto& entry : h.home.ports[0].txns)
+        if (entry.second.opcode == 4 && entry.first < kMshrs + kWbBuffers - 1) ordinary++;
+      run->walk_writebacks = std::max(run->walk_writebacks, ordinary);
+    }
+    if (!run->holding || !run->written) return;
     if (!clock || clock->written != run->written || !clock->walked) return;
     run->walked = clock->walked;
     run->released = h.cycle;
@@ -1463,7 +1473,10 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
                        std::to_string(run->released - run->written) + " cycles after the way disable and " +
                        std::to_string(run->released - run->walked) + " after WALKED was read, done at cycle " +
                        std::to_string(run->done);
-    h.figure = plan->figures(h) + "; " + when;
+    h.figure = plan->figures(h) + "; " + when + "; most walk write-backs in flight " + std::to_string(run->walk_writebacks);
+    if (run->walk_writebacks > static_cast<size_t>(kWbBuffers - 3))
+      h.fail("the walk had more than " + std::to_string(kWbBuffers - 3) + " write-backs in flight: " + h.figure);
+    if (run->walk_writebacks == 0) h.fail("no walk write-back seen: " + h.figure);
     if (run->exception) {
       // the fill took the disabled way, so the revisit writes the line back before a load can fetch it again
       bool read_again = false;
