@@ -687,7 +687,8 @@ more than four cycles in a row.
    * - ``dr17_commit_before_cap``
      - At power-on each core writes COMMIT, which must be refused with narrow
        mode kept, then WAY_ENABLE with its value and, after done, COMMIT
-       again, which must still be refused. After a RANK_CAP write and done,
+       again, which must still be refused, as it must after a refused
+       RANK_CAP write of 3. After an accepted RANK_CAP write and done,
        COMMIT must be accepted. Later the cap is lowered on cores 0, 1 and 3,
        and core 2 is reset in the cycle after a STATUS read shows its own cap
        change busy, with a store and a load in the first cycle after the

@@ -1600,6 +1600,12 @@ void boot_commit_refused(Harness& h, std::shared_ptr<Plan> plan, int core, int c
     firmware.write(kControl, 1, true);
     firmware.read(kStatus, state.status(), kAll,
                   [hp](uint32_t, bool) { hp->cover["COMMIT refused after a WAY_ENABLE change alone"]++; });
+
+    // a refused RANK_CAP write does not count
+    firmware.write(kRankCap, 3, true);
+    firmware.write(kControl, 1, true);
+    firmware.read(kStatus, state.status(), kAll,
+                  [hp](uint32_t, bool) { hp->cover["COMMIT refused after a refused RANK_CAP write"]++; });
     firmware.read(kEpoch, 1, kAll);
     firmware.write(kRankCap, static_cast<uint32_t>(cap));
     state.previous = state.modulus();
@@ -1724,6 +1730,7 @@ TestConfig commit_before_cap(const std::string& name, uint64_t seed) {
   config.finish = [plan](Harness& h) {
     require_plan(h, plan);
     for (const char* key : {"COMMIT refused at power-on", "COMMIT refused after a WAY_ENABLE change alone",
+                            "COMMIT refused after a refused RANK_CAP write",
                             "COMMIT accepted after the cap write", "reset of one block while its cap change was busy",
                             "COMMIT refused after a reset in a cap change", "store allocated in the first cycle after reset",
                             "load issued in the first cycle after reset"})
