@@ -707,14 +707,46 @@ more than four cycles in a row.
      - total, drain, walk and revisit cycles and ordered requests of each
        change, largest go-ahead
 
-Both builds ran every reconfiguration test with the change sequence, the way
-walk and the ownership prefetches of this release, and all pass. The worst
-figures of ``reconfig_time_1`` to ``_3`` are 1,282, 1,806 and 1,312 cycles in
-the large build and 1,076, 1,026 and 1,022 cycles in the small build.
-``reconfig_time_2`` missed the limit with 2,136 cycles for a way disable on
-core 2 until a waiting CompAck got a turn on the snoop response channel under
-backpressure. The largest snoop answer age that the snoop checker reported
-over these runs was 9 cycles.
+Every reconfiguration test and every stress test was run on both builds with
+the revised change sequence (walk from the write, DRAINED and WALKED, COMMIT
+refused until RANK_CAP has been written), together with ``apb_errors``,
+``apb_reset``, ``dr6_firmware_cap``, ``narrow_mode`` and ``reset_one``, 28
+tests a build, and all pass. The other tests were not run again. The worst
+change of each time test is given below in cycles, as total (drain, walk,
+revisit, ordered requests).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``reconfig_time_1``
+     - way disable 1,152 (1,084, 726, 68, 9)
+     - way disable 866 (842, 334, 24, 8)
+   * - ``reconfig_time_2``
+     - way disable 1,192 (1,178, 798, 14, 5)
+     - way disable 1,716 (1,696, 366, 20, 12)
+   * - ``reconfig_time_3``
+     - way disable 1,540 (1,528, 144, 12, 14)
+     - way disable 868 (844, 342, 24, 6)
+   * - ``dr18_dr19_change_time_1``
+     - way enable 1,920 (1,918, 2, 2, 13)
+     - way enable 798 (798, 2, 0, 7)
+   * - ``dr18_dr19_change_time_2``
+     - way enable 1,344 (1,342, 2, 2, 11)
+     - modulus change 874 (872, 2, 2, 6)
+
+In ``dr15_exception_fill`` the grant of the last line went out 682 cycles
+after the way disable in the large build and 350 in the small one, in the
+cycle in which WALKED was read, and the change was done 34 and 44 cycles
+later. In all four runs of the two exception tests, at most five ordinary
+write-back buffers (``WB_BUFFERS - 3``) held walk write-backs at once, and the
+walk reached that number. Outside the time tests, where the limit is not checked, one change of
+``dr9_walk_snoops`` took longer than 2,000 cycles in the large build (a way
+enable, 2,106 cycles, all of it drain). In every change measured, the drain
+is the longer part. The largest snoop answer age that the snoop checker
+reported over these runs was 10 cycles.
 
 Stress tests
 ~~~~~~~~~~~~
@@ -812,7 +844,7 @@ R12), four of the twelve runs stopped on the bound MSHR checker's
 one-transaction-per-line assertion during a way disable, and in three of them
 the home node also saw a WriteBack leave for a line whose ReadUnique or
 ReadUniquePrefetch was still open. The figures of the current design are
-these.
+these, the worst change as total (drain, walk, revisit, ordered requests).
 
 .. list-table::
    :header-rows: 1
@@ -821,28 +853,28 @@ these.
      - large: worst change, worst store to visibility (cycles)
      - small: worst change, worst store to visibility (cycles)
    * - ``stress_reconfig_1``
-     - 2,060, 3,936
-     - 1,384, 1,912
+     - 2,474 (2,472, 6, 2, 21), 3,740
+     - 1,366 (1,364, 2, 2, 12), 2,672
    * - ``stress_reconfig_2``
-     - 1,650, 4,220
-     - 1,492, 2,785
+     - 1,896 (1,894, 6, 2, 12), 4,223
+     - 1,096 (1,094, 2, 2, 8), 2,508
    * - ``stress_reconfig_3``
-     - 2,350, 5,035
-     - 1,546, 3,289
+     - 2,638 (2,638, 2, 0, 18), 5,700
+     - 1,466 (1,464, 2, 2, 10), 3,255
    * - ``stress_reset_1``
-     - 2,014, 4,575
-     - 1,398, 3,088
+     - 2,380 (2,378, 164, 2, 18), 3,961
+     - 1,034 (1,032, 6, 2, 9), 2,205
    * - ``stress_reset_2``
-     - 1,740, 3,314
-     - 1,232, 2,130
+     - 1,862 (1,862, 2, 0, 13), 4,285
+     - 1,084 (1,082, 6, 2, 9), 2,774
    * - ``stress_reset_3``
-     - 1,706, 3,429
-     - 1,238, 2,016
+     - 1,768 (1,766, 2, 2, 16), 3,308
+     - 1,202 (1,200, 2, 2, 9), 2,695
 
-Three changes of the large build took longer than 2,000 cycles: a modulus
-change in ``stress_reconfig_1`` and a way disable in ``stress_reset_1``
-within the bounds of "Write-back budget", and a way disable in
-``stress_reconfig_3``, whose outbound channels have no bound.
+Three changes of the large build took longer than 2,000 cycles: a way
+disable in ``stress_reconfig_1`` and one in ``stress_reset_1`` within the
+bounds of "Write-back budget", and a modulus change in ``stress_reconfig_3``,
+whose outbound channels have no bound. Nearly all of each was drain.
 
 Formal
 ------
