@@ -707,13 +707,11 @@ more than four cycles in a row.
      - total, drain, walk and revisit cycles and ordered requests of each
        change, largest go-ahead
 
-Every reconfiguration test and every stress test was run on both builds with
-the revised change sequence (walk from the write, DRAINED and WALKED, COMMIT
-refused until RANK_CAP has been written), together with ``apb_errors``,
-``apb_reset``, ``dr6_firmware_cap``, ``narrow_mode`` and ``reset_one``, 28
-tests a build, and all pass. The other tests were not run again. The worst
-change of each time test is given below in cycles, as total (drain, walk,
-revisit, ordered requests).
+The whole test list, 77 tests, was run on both builds with the revised change
+sequence (walk from the write, DRAINED and WALKED, COMMIT refused until
+RANK_CAP has been written), with the binary and command of "Status" below, and
+every test passes. The worst change of each time test is given below in
+cycles, as total (drain, walk, revisit, ordered requests).
 
 .. list-table::
    :header-rows: 1
