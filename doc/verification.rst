@@ -740,10 +740,14 @@ after the way disable in the large build and 350 in the small one, in the
 cycle in which WALKED was read, and the change was done 34 and 44 cycles
 later. In all four runs of the two exception tests, at most five ordinary
 write-back buffers (``WB_BUFFERS - 3``) held walk write-backs at once, and the
-walk reached that number. Outside the time tests, where the limit is not checked, one change of
-``dr9_walk_snoops`` took longer than 2,000 cycles in the large build (a way
-enable, 2,106 cycles, all of it drain). In every change measured, the drain
-is the longer part. The largest snoop answer age that the snoop checker
+walk reached that number. Outside the time tests, where the limit is not
+checked, one change of ``dr9_walk_snoops`` took longer than 2,000 cycles in
+the large build (a way enable, 2,106 cycles, all of it drain). In every change
+measured, the drain is the longer part. ``reconfig_time_2`` missed the limit
+with 2,136 cycles for a way disable on core 2 until a waiting CompAck got a
+turn on the snoop response channel under backpressure, and again with 2,046
+cycles on the small build while the walk kept fills to two write-back buffers
+for the whole drain. The largest snoop answer age that the snoop checker
 reported over these runs was 10 cycles.
 
 Stress tests
