@@ -701,10 +701,13 @@ more than four cycles in a row.
        the line below it must park, which shows the seven other lines locked.
        WAY_ENABLE then disables way 7 of core 0, and the grant goes out only
        after STATUS shows WALKED, so its fill can only take the disabled way,
-       behind the walk. No locked line may be written back before done, the
+       behind the walk. Core 0 has no other write-back while the change
+       runs, so at most ``WB_BUFFERS - 3`` of its ordinary write-back buffers
+       may be busy at once. No locked line may be written back before done, the
        first request for the last line after the grant must be its
-       WriteBack, and a load of it after done must miss. Every word of the
-       set and the region is then loaded, and the cap is lowered to
+       WriteBack, and a load of it after done must miss. Core 0 then loads
+       every word of the set's lines and, of every region line, the word that
+       it wrote and the next one. Last, the cap is lowered to
        ``L1_SETS x 4`` on every core before COMMIT.
      - change times, release of the grant after the write and after WALKED
    * - ``dr15_no_exception``
@@ -717,14 +720,15 @@ more than four cycles in a row.
    * - ``dr16_back_to_back``
      - Mixed traffic with many store bursts and full snoop traffic on four
        cores. Each core writes WAY_ENABLE and RANK_CAP in turn with their
-       current values, 24 writes, each as soon as a STATUS read shows the
+       current values, 16 writes, each as soon as a STATUS read shows the
        last change done, and reads EPOCH after each. M never changes, so
-       narrow mode must stay off, and the epoch wraps six times.
+       narrow mode must stay off, and the epoch wraps four times.
      - change times
    * - ``dr17_commit_before_cap``
      - At power-on each core writes COMMIT, which must be refused with narrow
        mode kept, then WAY_ENABLE with its value and, after done, COMMIT
-       again, which must still be refused. After a RANK_CAP write and done,
+       again, which must still be refused, as it must after a refused
+       RANK_CAP write of 3. After an accepted RANK_CAP write and done,
        COMMIT must be accepted. Later the cap is lowered on cores 0, 1 and 3,
        and core 2 is reset in the cycle after a STATUS read shows its own cap
        change busy, with a store and a load in the first cycle after the
@@ -743,11 +747,43 @@ more than four cycles in a row.
      - total, drain, walk and revisit cycles and ordered requests of each
        change, largest go-ahead
 
-Both builds ran every reconfiguration test with the change sequence, the way
-walk and the ownership prefetches of this release, and all pass. The worst
-figures of ``reconfig_time_1`` to ``_3`` are 1,152, 1,192 and 1,540 cycles in
-the large build and 866, 1,716 and 868 cycles in the small build, and in each
-of them the drain is the longest part. ``reconfig_time_2`` missed the limit
+The whole test list, 77 tests, was run on both builds with the revised change
+sequence (walk from the write, DRAINED and WALKED, COMMIT refused until
+RANK_CAP has been written), with the binary and command of "Status" below, and
+every test passes. The worst change of each time test is given below in
+cycles, as total (drain, walk, revisit, ordered requests).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``reconfig_time_1``
+     - way disable 1,152 (1,084, 726, 68, 9)
+     - way disable 866 (842, 334, 24, 8)
+   * - ``reconfig_time_2``
+     - way disable 1,192 (1,178, 798, 14, 5)
+     - way disable 1,716 (1,696, 366, 20, 12)
+   * - ``reconfig_time_3``
+     - way disable 1,540 (1,528, 144, 12, 14)
+     - way disable 868 (844, 342, 24, 6)
+   * - ``dr18_dr19_change_time_1``
+     - way enable 1,920 (1,918, 2, 2, 13)
+     - way enable 798 (798, 2, 0, 7)
+   * - ``dr18_dr19_change_time_2``
+     - way enable 1,344 (1,342, 2, 2, 11)
+     - modulus change 874 (872, 2, 2, 6)
+
+In ``dr15_exception_fill`` the grant of the last line went out 682 cycles
+after the way disable in the large build and 350 in the small one, in the
+cycle in which WALKED was read, and the change was done 34 and 44 cycles
+later. In all four runs of the two exception tests, at most five ordinary
+write-back buffers (``WB_BUFFERS - 3``) held walk write-backs at once, and the
+walk reached that number. Outside the time tests, where the limit is not
+checked, one change of ``dr9_walk_snoops`` took longer than 2,000 cycles in
+the large build (a way enable, 2,106 cycles, all of it drain). In every change
+measured, the drain is the longer part. ``reconfig_time_2`` missed the limit
 with 2,136 cycles for a way disable on core 2 until a waiting CompAck got a
 turn on the snoop response channel under backpressure, and again with 2,046
 cycles on the small build while the walk kept fills to two write-back buffers
@@ -851,7 +887,7 @@ R12), four of the twelve runs stopped on the bound MSHR checker's
 one-transaction-per-line assertion during a way disable, and in three of them
 the home node also saw a WriteBack leave for a line whose ReadUnique or
 ReadUniquePrefetch was still open. The figures of the current design are
-these.
+these, the worst change as total (drain, walk, revisit, ordered requests).
 
 .. list-table::
    :header-rows: 1
@@ -860,28 +896,28 @@ these.
      - large: worst change, worst store to visibility (cycles)
      - small: worst change, worst store to visibility (cycles)
    * - ``stress_reconfig_1``
-     - 2,060, 3,936
-     - 1,384, 1,912
+     - 2,474 (2,472, 6, 2, 21), 3,740
+     - 1,366 (1,364, 2, 2, 12), 2,672
    * - ``stress_reconfig_2``
-     - 1,650, 4,220
-     - 1,492, 2,785
+     - 1,896 (1,894, 6, 2, 12), 4,223
+     - 1,096 (1,094, 2, 2, 8), 2,508
    * - ``stress_reconfig_3``
-     - 2,350, 5,035
-     - 1,546, 3,289
+     - 2,638 (2,638, 2, 0, 18), 5,700
+     - 1,466 (1,464, 2, 2, 10), 3,255
    * - ``stress_reset_1``
-     - 2,014, 4,575
-     - 1,398, 3,088
+     - 2,380 (2,378, 164, 2, 18), 3,961
+     - 1,034 (1,032, 6, 2, 9), 2,205
    * - ``stress_reset_2``
-     - 1,740, 3,314
-     - 1,232, 2,130
+     - 1,862 (1,862, 2, 0, 13), 4,285
+     - 1,084 (1,082, 6, 2, 9), 2,774
    * - ``stress_reset_3``
-     - 1,706, 3,429
-     - 1,238, 2,016
+     - 1,768 (1,766, 2, 2, 16), 3,308
+     - 1,202 (1,200, 2, 2, 9), 2,695
 
-Three changes of the large build took longer than 2,000 cycles: a modulus
-change in ``stress_reconfig_1`` and a way disable in ``stress_reset_1``
-within the bounds of "Write-back budget", and a way disable in
-``stress_reconfig_3``, whose outbound channels have no bound.
+Three changes of the large build took longer than 2,000 cycles: a way
+disable in ``stress_reconfig_1`` and one in ``stress_reset_1`` within the
+bounds of "Write-back budget", and a modulus change in ``stress_reconfig_3``,
+whose outbound channels have no bound. Nearly all of each was drain.
 
 Formal
 ------

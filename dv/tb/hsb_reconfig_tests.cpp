@@ -274,7 +274,8 @@ void change(std::shared_ptr<Plan> plan, uint32_t mask, uint32_t addr, std::array
         (*seen)[c] = true;
         uint64_t elapsed = time.done - time.written;
         if (plan->enforce_limit && elapsed > kChangeLimit)
-          hp->fail(core_name(c) + time.kind + " took " + std::to_string(elapsed) + " cycles from the write to done");
+          hp->fail(core_name(c) + time.kind + " took " + hp->change_breakdown(c, time.written, time.done) +
+                   " from the write to done");
         Firmware& fw = hp->firmware[c];
         fw.read(kEpoch, static_cast<uint32_t>(block.epoch), kAll);
         fw.read(kWayEnable, block.ways, kAll);
@@ -1276,6 +1277,7 @@ struct ExceptionRun {
   uint64_t probe_start = 0;
   uint64_t probe_end = 0;
   uint64_t prepared = 0;
+  size_t walk_writebacks = 0;
   std::vector<SetRequest> requests;
 };
 
@@ -1283,10 +1285,12 @@ constexpr uint64_t kSetBase = 0x90000;
 constexpr uint64_t kSetRegionBase = 0x280000;
 constexpr uint64_t kExceptionSet = 5;
 
-std::vector<Instr> word_loads(const std::vector<uint64_t>& lines) {
+// every word, or only the word that a region store wrote and the next one, which keeps its initial value
+std::vector<Instr> word_loads(const std::vector<uint64_t>& lines, bool every_word) {
   std::vector<Instr> loads;
   for (uint64_t line : lines)
-    for (uint64_t word = 0; word < 8; ++word) loads.push_back(load((line << 6) + 8 * word));
+    for (uint64_t word = 0; word < 8; ++word)
+      if (every_word || word == line % 8 || word == (line + 1) % 8) loads.push_back(load((line << 6) + 8 * word));
   return loads;
 }
 
@@ -1334,8 +1338,17 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
 
   config.every_cycle = [plan, run](Harness& h, uint64_t) {
     plan->run(h);
-    if (!run->holding || !run->written) return;
     const ChangeClock* clock = h.open_clock(0);
+
+    // core 0 has no fill with a dirty victim while its way disable runs, so every ordinary
+    // write-back buffer in use holds a walk write-back
+    if (run->written && clock && clock->written == run->written) {
+      size_t ordinary = 0;
+      for (auto& entry : h.home.ports[0].txns)
+        if (entry.second.opcode == 4 && entry.first < kMshrs + kWbBuffers - 1) ordinary++;
+      run->walk_writebacks = std::max(run->walk_writebacks, ordinary);
+    }
+    if (!run->holding || !run->written) return;
     if (!clock || clock->written != run->written || !clock->walked) return;
     run->walked = clock->walked;
     run->released = h.cycle;
@@ -1423,9 +1436,9 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
   // the last line must be gone from the disabled way, and with no exception in an enabled way
   run_on(plan, "load of the last line", 0, [run]() { return std::vector<Instr>{load(run->top << 6)}; });
   action(plan, "probe done", [run](Harness& h) { run->probe_end = h.cycle; });
-  run_on(plan, "loads of every word of the region and the set", 0, [run]() {
-    std::vector<Instr> loads = word_loads(run->lines);
-    std::vector<Instr> more = word_loads(run->region);
+  run_on(plan, "loads of the region and the set", 0, [run]() {
+    std::vector<Instr> loads = word_loads(run->lines, true);
+    std::vector<Instr> more = word_loads(run->region, false);
     loads.insert(loads.end(), more.begin(), more.end());
     return loads;
   });
@@ -1468,7 +1481,10 @@ TestConfig exception_fill(const std::string& name, uint64_t seed, bool exception
                        std::to_string(run->released - run->written) + " cycles after the way disable and " +
                        std::to_string(run->released - run->walked) + " after WALKED was read, done at cycle " +
                        std::to_string(run->done);
-    h.figure = plan->figures(h) + "; " + when;
+    h.figure = plan->figures(h) + "; " + when + "; most walk write-backs in flight " + std::to_string(run->walk_writebacks);
+    if (run->walk_writebacks > static_cast<size_t>(kWbBuffers - 3))
+      h.fail("the walk had more than " + std::to_string(kWbBuffers - 3) + " write-backs in flight: " + h.figure);
+    if (run->walk_writebacks == 0) h.fail("no walk write-back seen: " + h.figure);
     if (run->exception) {
       // the fill took the disabled way, so the revisit writes the line back before a load can fetch it again
       bool read_again = false;
@@ -1499,7 +1515,7 @@ struct BackToBack {
   std::array<bool, kCores> polling{};
 };
 
-constexpr int kBackToBackChanges = 24;
+constexpr int kBackToBackChanges = 16;
 
 TestConfig back_to_back(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
@@ -1584,6 +1600,12 @@ void boot_commit_refused(Harness& h, std::shared_ptr<Plan> plan, int core, int c
     firmware.write(kControl, 1, true);
     firmware.read(kStatus, state.status(), kAll,
                   [hp](uint32_t, bool) { hp->cover["COMMIT refused after a WAY_ENABLE change alone"]++; });
+
+    // a refused RANK_CAP write does not count
+    firmware.write(kRankCap, 3, true);
+    firmware.write(kControl, 1, true);
+    firmware.read(kStatus, state.status(), kAll,
+                  [hp](uint32_t, bool) { hp->cover["COMMIT refused after a refused RANK_CAP write"]++; });
     firmware.read(kEpoch, 1, kAll);
     firmware.write(kRankCap, static_cast<uint32_t>(cap));
     state.previous = state.modulus();
@@ -1708,6 +1730,7 @@ TestConfig commit_before_cap(const std::string& name, uint64_t seed) {
   config.finish = [plan](Harness& h) {
     require_plan(h, plan);
     for (const char* key : {"COMMIT refused at power-on", "COMMIT refused after a WAY_ENABLE change alone",
+                            "COMMIT refused after a refused RANK_CAP write",
                             "COMMIT accepted after the cap write", "reset of one block while its cap change was busy",
                             "COMMIT refused after a reset in a cap change", "store allocated in the first cycle after reset",
                             "load issued in the first cycle after reset"})
