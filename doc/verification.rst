@@ -476,10 +476,10 @@ reported as known and not counted.
    * - ``prefetch_head_group_change``
      - the same traffic in group mode at the largest cap, after core 0 has
        stored to eight lines of every set. Firmware then lowers RANK_CAP on
-       every core, disables one way of core 0 and writes COMMIT on the other
-       cores only, so core 0 goes on in narrow mode with seven ways while the
-       walk writes back the dirty lines of that way. Only the rounds that start
-       after the RANK_CAP write are checked
+       every core, disables one way of core 0, and once that change is done
+       writes COMMIT on the other cores only. Core 0 goes on in narrow mode
+       with seven ways while the walk writes back the dirty lines of that
+       way. Only the rounds that start after the RANK_CAP write are checked
      - both
 
 Store streams

@@ -322,9 +322,11 @@ TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool chan
         h.firmware[c].wait_done();
       }
       h.firmware[0].write(kWayEnable, way_mask(kL1Ways - 1));
-      h.firmware[0].wait_done([&h](uint32_t, bool) { h.cover["way disabled in mid-stream"]++; });
+      h.firmware[0].wait_done([&h](uint32_t, bool) {
+        h.cover["way disabled in mid-stream"]++;
+        for (int c = 1; c < kCores; ++c) h.firmware[c].write(kControl, 1);
+      });
       h.firmware[0].read(kStatus, (static_cast<uint32_t>(cap) << 8) | 0x6u, 0xf0fu);
-      for (int c = 1; c < kCores; ++c) h.firmware[c].write(kControl, 1);
     };
   }
 
