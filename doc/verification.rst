@@ -1352,7 +1352,7 @@ figures.
      - 8,110
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
-     - 9 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 3)
+     - 10 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 4)
    * - ``hsb_l1_checker.c_fill_keep``
      - a data grant that finds its line present dirty or locked and keeps it
      - 0 (known miss)

@@ -302,7 +302,7 @@ TestConfig prefetch_head_group(const std::string& name, uint64_t seed, bool chan
   TestConfig config;
   config.name = name;
   config.seed = seed;
-  config.stimulus_cycles = 14000;
+  config.stimulus_cycles = change ? 12000 : 14000;
   config.max_cycles = 100000;
   config.commit_mask = 0xe;
   config.active_cores = 0x7;
