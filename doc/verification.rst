@@ -516,10 +516,10 @@ reported as known and not counted.
    * - ``prefetch_head_group_change``
      - the same traffic in group mode at the largest cap, after core 0 has
        stored to eight lines of every set. Firmware then lowers RANK_CAP on
-       every core, disables one way of core 0 and writes COMMIT on the other
-       cores only, so core 0 goes on in narrow mode with seven ways while the
-       walk writes back the dirty lines of that way. Only the rounds that start
-       after the RANK_CAP write are checked
+       every core, disables one way of core 0, and once that change is done
+       writes COMMIT on the other cores only. Core 0 goes on in narrow mode
+       with seven ways while the walk writes back the dirty lines of that
+       way. Only the rounds that start after the RANK_CAP write are checked
      - both
 
 Store streams
@@ -1542,7 +1542,7 @@ figures.
      - 8,110
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
-     - 9 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 3)
+     - 10 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 4)
    * - ``hsb_l1_checker.c_fill_keep``
      - a data grant that finds its line present dirty or locked and keeps it
      - 0 (known miss)
