@@ -163,7 +163,7 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - Every change waits for the drain of its old epoch, so at most two
        epochs are live among the SB entries.
      - top-level ``dr16_back_to_back``; assertion ``a_two_epochs`` in the
-       top-level checker
+       SB checker and its proof (``make formal``, task ``sb-live``)
    * - DR17
      - A block reset in the middle of a cap change comes up at its reset M in
        narrow mode, and the commit of the procedure ends narrow mode with an M
