@@ -16,8 +16,10 @@ module hsb_l1_formal #(
     input wire                clk,
     input wire                rst,
     input wire [ L1_WAYS-1:0] cfg_way_enable,
+    input wire [ L1_WAYS-1:0] cfg_fill_enable,
     input wire                cfg_walk_valid,
     input wire [WAY_BITS-1:0] cfg_walk_way,
+    input wire                cfg_old_epoch,
 
     input wire                 snp_l1_valid,
     input wire                 snp_l1_replay,
@@ -33,6 +35,7 @@ module hsb_l1_formal #(
     input wire                            mshr_l1_fill_lock,
     input wire                            mshr_l1_fill_dataless,
     input wire                            mshr_l1_fill_pinned,
+    input wire                            mshr_l1_fill_prefetch,
     input wire [            WAY_BITS-1:0] mshr_l1_fill_way,
     input wire [           SLOT_BITS-1:0] mshr_l1_fill_slot,
     input wire                            mshr_l1_fill_wb_valid,
@@ -42,16 +45,20 @@ module hsb_l1_formal #(
     input wire                            mshr_l1_walk_spare_valid,
     input wire [         WB_IDX_BITS-1:0] mshr_l1_walk_spare_index,
 
-    input wire                           grp_l1_valid,
-    input wire [                    1:0] grp_l1_op,
-    input wire [          LINE_BITS-1:0] grp_l1_line,
-    input wire [          SLOT_BITS-1:0] grp_l1_slot,
-    input wire                           grp_l1_need_data,
-    input wire                           grp_l1_pass,
-    input wire [         BULK_PORTS-1:0] bulk_grant,
-    input wire [BULK_PORTS*SET_BITS-1:0] bulk_set,
-    input wire [BULK_PORTS*WAY_BITS-1:0] bulk_way,
-    input wire                           grp_l1_unlock
+    input wire                             grp_l1_valid,
+    input wire [                      1:0] grp_l1_op,
+    input wire [            LINE_BITS-1:0] grp_l1_line,
+    input wire [            SLOT_BITS-1:0] grp_l1_slot,
+    input wire                             grp_l1_need_data,
+    input wire                             grp_l1_pass,
+    input wire [          GROUP_LINES-1:0] grp_l1_head_valid,
+    input wire [GROUP_LINES*LINE_BITS-1:0] grp_l1_head_line,
+    input wire [          GROUP_LINES-1:0] grp_l1_next_valid,
+    input wire [GROUP_LINES*LINE_BITS-1:0] grp_l1_next_line,
+    input wire [           BULK_PORTS-1:0] bulk_grant,
+    input wire [  BULK_PORTS*SET_BITS-1:0] bulk_set,
+    input wire [  BULK_PORTS*WAY_BITS-1:0] bulk_way,
+    input wire                             grp_l1_unlock
 );
 
   localparam TAG_BITS = LINE_BITS - SET_BITS;
@@ -87,6 +94,7 @@ module hsb_l1_formal #(
   wire                           update_pin_clear;
   wire [            L1_WAYS-1:0] repl_candidate;
   wire [            L1_WAYS-1:0] repl_invalid;
+  wire [            L1_WAYS-1:0] head_guard;
   wire [           WAY_BITS-1:0] repl_way;
   wire                           repl_found;
   wire                           touch_valid;
@@ -103,22 +111,34 @@ module hsb_l1_formal #(
   wire                           walk_in_flight;
   wire                           walk_release_valid;
   wire [        WB_IDX_BITS-1:0] walk_release_index;
+  wire                           walk_revisit_valid;
+  wire [           SET_BITS-1:0] walk_revisit_set;
 
   // data banks left out, their read data is free
   wire [`HSB_LINE_DATA_BITS-1:0] maint_rdata;
 
   hsb_l1_walk #(
-      .L1_SETS   (L1_SETS),
-      .L1_WAYS   (L1_WAYS),
-      .WB_BUFFERS(WB_BUFFERS)
+      .L1_SETS    (L1_SETS),
+      .L1_WAYS    (L1_WAYS),
+      .WB_BUFFERS (WB_BUFFERS),
+      .GROUP_LINES(GROUP_LINES),
+      .LINE_BITS  (LINE_BITS)
   ) u_walk (
       .clk                     (clk),
       .rst                     (rst),
-      .cfg_way_enable          (cfg_way_enable),
+      .cfg_fill_enable         (cfg_fill_enable),
       .cfg_walk_valid          (cfg_walk_valid),
       .cfg_walk_way            (cfg_walk_way),
+      .cfg_old_epoch           (cfg_old_epoch),
+      .l1_walk_walked          (),
       .l1_walk_done            (),
       .state_vec               (state_vec),
+      .lock_vec                (lock_vec),
+      .pin_vec                 (pin_vec),
+      .grp_l1_head_valid       (grp_l1_head_valid),
+      .grp_l1_head_line        (grp_l1_head_line),
+      .grp_l1_next_valid       (grp_l1_next_valid),
+      .grp_l1_next_line        (grp_l1_next_line),
       .l1_mshr_walk_claim      (),
       .mshr_l1_walk_spare_valid(mshr_l1_walk_spare_valid),
       .mshr_l1_walk_spare_index(mshr_l1_walk_spare_index),
@@ -130,7 +150,22 @@ module hsb_l1_formal #(
       .step_buffer             (walk_buffer),
       .step_wb_index           (walk_wb_index),
       .step_take               (walk_take),
-      .step_in_flight          (walk_in_flight)
+      .step_in_flight          (walk_in_flight),
+      .revisit_valid           (walk_revisit_valid),
+      .revisit_set             (walk_revisit_set)
+  );
+
+  hsb_l1_guard #(
+      .L1_SETS    (L1_SETS),
+      .L1_WAYS    (L1_WAYS),
+      .GROUP_LINES(GROUP_LINES),
+      .LINE_BITS  (LINE_BITS)
+  ) u_guard (
+      .set       (update_set),
+      .tag_row   (tag_read_row_reg),
+      .head_valid(grp_l1_head_valid),
+      .head_line (grp_l1_head_line),
+      .guard     (head_guard)
   );
 
   hsb_l1_pipe #(
@@ -145,6 +180,8 @@ module hsb_l1_formal #(
       .clk                          (clk),
       .rst                          (rst),
       .cfg_way_enable               (cfg_way_enable),
+      .cfg_fill_enable              (cfg_fill_enable),
+      .cfg_old_epoch                (cfg_old_epoch),
       .snp_l1_valid                 (snp_l1_valid),
       .snp_l1_replay                (snp_l1_replay),
       .snp_l1_opcode                (snp_l1_opcode),
@@ -167,6 +204,7 @@ module hsb_l1_formal #(
       .mshr_l1_fill_lock            (mshr_l1_fill_lock),
       .mshr_l1_fill_dataless        (mshr_l1_fill_dataless),
       .mshr_l1_fill_pinned          (mshr_l1_fill_pinned),
+      .mshr_l1_fill_prefetch        (mshr_l1_fill_prefetch),
       .mshr_l1_fill_way             (mshr_l1_fill_way),
       .mshr_l1_fill_slot            (mshr_l1_fill_slot),
       .mshr_l1_fill_wb_valid        (mshr_l1_fill_wb_valid),
@@ -190,6 +228,8 @@ module hsb_l1_formal #(
       .walk_wb_index                (walk_wb_index),
       .walk_take                    (walk_take),
       .walk_in_flight               (walk_in_flight),
+      .walk_revisit_valid           (walk_revisit_valid),
+      .walk_revisit_set             (walk_revisit_set),
       .walk_release_valid           (walk_release_valid),
       .walk_release_index           (walk_release_index),
       .l1_mshr_walk_res_valid       (),
@@ -234,6 +274,7 @@ module hsb_l1_formal #(
       .update_pin_clear             (update_pin_clear),
       .repl_candidate               (repl_candidate),
       .repl_invalid                 (repl_invalid),
+      .head_guard                   (head_guard),
       .repl_way                     (repl_way),
       .repl_found                   (repl_found),
       .touch_valid                  (touch_valid),
@@ -316,9 +357,6 @@ module hsb_l1_formal #(
   // environment history
   reg started_reg = 1'b0;
   reg checked_reg;
-  reg lock_sent_reg;
-  reg phase_open_reg;
-  reg walk_seen_reg;
   reg [LINE_BITS-1:0] group_line_m1_reg;
   reg [LINE_BITS-1:0] group_line_m2_reg;
   reg pin_known_reg;
@@ -328,10 +366,6 @@ module hsb_l1_formal #(
   reg [ENTRIES-1:0] lock_last_reg;
   reg [LINES-1:0] line_locked_last_reg;
 
-  wire lock_sent = (grp_l1_valid && l1_grp_ready && grp_l1_op == `HSB_GOP_LOCK) ||
-      (mshr_l1_fill_valid && l1_mshr_fill_ready && mshr_l1_fill_lock);
-  wire lock_request = (grp_l1_valid && grp_l1_op == `HSB_GOP_LOCK) ||
-      (mshr_l1_fill_valid && mshr_l1_fill_lock);
   wire pin_reported = l1_grp_res_valid && l1_grp_res_code == `HSB_GRES_FAIL_S;
   wire pinned_fill_sent = mshr_l1_fill_valid && l1_mshr_fill_ready && mshr_l1_fill_pinned;
 
@@ -342,21 +376,13 @@ module hsb_l1_formal #(
     state_last_reg <= state_vec;
     if (rst) begin
       checked_reg <= 1'b0;
-      lock_sent_reg <= 1'b0;
-      phase_open_reg <= 1'b0;
-      walk_seen_reg <= 1'b0;
       pin_known_reg <= 1'b0;
       lock_last_reg <= {ENTRIES{1'b0}};
       line_locked_last_reg <= {LINES{1'b0}};
     end else begin
       checked_reg <= 1'b1;
-      lock_sent_reg <= lock_sent;
-      walk_seen_reg <= cfg_walk_valid;
       lock_last_reg <= lock_vec;
       line_locked_last_reg <= line_locked;
-
-      // a lock that reaches M1 in the cycle of the unlock stays
-      phase_open_reg <= lock_sent || (phase_open_reg && !(grp_l1_unlock && !lock_sent_reg));
 
       if (grp_l1_unlock || pinned_fill_sent) begin
         pin_known_reg <= 1'b0;
@@ -372,10 +398,6 @@ module hsb_l1_formal #(
 
   always @* begin
     if (!started_reg) assume (rst);
-
-    // no lock phase overlaps the walk
-    assume (!(cfg_walk_valid && lock_request));
-    assume (!(cfg_walk_valid && !walk_seen_reg && phase_open_reg));
 
     // the ordered upgrade of the last lock that failed in S fills the way that it reported
     assume (!(mshr_l1_fill_valid && mshr_l1_fill_pinned) ||

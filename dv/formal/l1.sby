@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl --top hsb_l1_formal rtl/hsb_l1_walk.v rtl/hsb_l1_pipe.v rtl/hsb_l1_state.v rtl/hsb_l1_repl.v hsb_l1_formal.sv
+read_slang -I rtl --top hsb_l1_formal rtl/hsb_l1_walk.v rtl/hsb_l1_pipe.v rtl/hsb_l1_state.v rtl/hsb_l1_repl.v rtl/hsb_l1_guard.v hsb_l1_formal.sv
 prep -top hsb_l1_formal
 flatten
 techmap t:$shiftx
@@ -19,4 +19,5 @@ rtl/hsb_l1_walk.v ../../rtl/hsb_l1_walk.v
 rtl/hsb_l1_pipe.v ../../rtl/hsb_l1_pipe.v
 rtl/hsb_l1_state.v ../../rtl/hsb_l1_state.v
 rtl/hsb_l1_repl.v ../../rtl/hsb_l1_repl.v
+rtl/hsb_l1_guard.v ../../rtl/hsb_l1_guard.v
 hsb_l1_formal.sv
