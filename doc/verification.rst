@@ -1018,8 +1018,9 @@ together.
        keeps the tag of every locked way, the state of a locked line stays E
        or M and never falls, and a snoop that meets a locked line in M1 is
        parked or Nacked.
-     - hsb_l1_pipe, hsb_l1_state, hsb_l1_repl and hsb_l1_walk: 2 sets,
-       4 ways, 4-bit line addresses, 2 write-back buffers, 2 bulk ports
+     - hsb_l1_pipe, hsb_l1_state, hsb_l1_repl, hsb_l1_walk and
+       hsb_l1_guard: 2 sets, 4 ways, 4-bit line addresses, 2 write-back
+       buffers, 2 bulk ports
      - abc pdr, full
      - ``a_locked_line_kept``, ``a_locked_state_kept``,
        ``a_locked_snoop_held``, ``a_lock_owned``
@@ -1050,10 +1051,9 @@ on ``grp_one_group`` from an unreachable state. A full proof needs a
 strengthening invariant over the sequencer and the pipeline model of the
 wrapper, which is not written.
 
-Every proof passed. ``make formal JOBS=4`` took 4 min 51 s on a shared
-machine with a load of about 17. The longest proof, the rank rule of
-hsb_sb, took 289 s of it, the hsb_l1 lock proof 140 s and the hsb_snp
-proof 20 s.
+Every proof passed. ``make formal JOBS=4`` took 1 min 48 s on a shared
+machine. The longest proof, the rank rule of hsb_sb, took 107 s of it, the
+hsb_l1 lock proof 40 s and the hsb_snp proof 7 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1119,21 +1119,19 @@ hsb_l1 (lock invariant):
   tag data would let one line match two ways of a set, which the fill rules
   exclude. The data banks and load tag copies are left out, and the read
   data and the bulk-write grants are free.
-* No lock request (a ``HSB_GOP_LOCK`` request or a fill with
-  ``mshr_l1_fill_lock``) is presented while ``cfg_walk_valid`` is high, and
-  ``cfg_walk_valid`` rises only outside a lock phase. A lock phase runs from
-  the first lock request taken to an unlock with no lock request taken in
-  that cycle or the one before. hsb_cfg starts the walk only after the old
-  epoch has drained and hsb_grp holds new-epoch lock phases until the change
-  is done, which gives this rule. A walk step does not read the lock bits,
-  so this assumption is what keeps the walk off locked lines.
+* The way walk is not kept apart from lock phases. Lock requests may come
+  in any cycle of a walk, and the walk may start inside a lock phase. The
+  walk passes over a set whose walked way is locked or pinned and returns to
+  it later, and the proof holds with no further rule on the walk.
 * A fill with ``mshr_l1_fill_pinned`` is the ordered Upgrade of the last
   lock that failed in S. It has ``mshr_l1_fill_lock`` set, names the line of
   that lock and the way of its ``HSB_GRES_FAIL_S`` result, and comes once,
   before the next unlock.
 * Bulk writes are granted only for locked lines.
-* Snoops, other fills, probes and lock ops, write-back buffer contents, walk
-  buffers, the way enables, the walked way and the unlock are free.
+* Snoops, other fills (prefetch fills included), probes and lock ops,
+  write-back buffer contents, walk buffers, the way and fill enables, the
+  walk request and walked way, ``cfg_old_epoch``, the head and next group
+  lines and the unlock are free.
 
 hsb_snp:
 

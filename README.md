@@ -294,9 +294,7 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - The proofs of `make formal` run at small sizes only. The hsb_grp proofs
   are bounded at depth 16, because neither abc pdr nor k-induction closed
   them within the 600 s limit. No proof covers the answer time of a parked
-  snoop after the unlock. The
-  hsb_l1 lock proof assumes that no lock phase overlaps the way walk, which
-  holds only while the walk starts after the old epoch has drained.
+  snoop after the unlock.
 - `.ci/run` took 27 minutes on a clean clone on an eight-processor machine
   that a synthesis run shared, 11 of them in the mutant run, and used 83
   minutes of processor time. It has not been timed on fewer processors.
