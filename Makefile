@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test coverage formal mutants model synth clean
+.PHONY: all lint elab test coverage formal mutants model synth pnr clean
 
 all: lint elab test
 
@@ -207,6 +207,22 @@ synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	$(PYTHON) syn/report.py $(SYN_REPORTS)/hsb_summary.txt
+
+# layout of one unit at a time, outside ci
+
+PNR_UNITS := cfg fwd snp grp mshr sq sb l1
+PNR_UNIT ?= $(PNR_UNITS)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK) HSB_BUILD=pnr
+
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_UNIT); do \
+		$(PNR_FLOW) HSB_UNIT=$$unit finish || status=1; \
+		$(PYTHON) syn/pnr_report.py $(SYN_WORK) hsb_pnr_$$unit || status=1; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -32,8 +32,18 @@ export VERILOG_INCLUDE_DIRS = $(HSB_ROOT)/rtl
 export VERILOG_DEFINES = -D HSB_ASAP7_MACROS
 export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
 
+# layout runs: full size below about 40,000 cells, otherwise reduced depths
+# that keep every width, lane and port count of the large build
+HSB_PNR_cfg =
+HSB_PNR_fwd =
+HSB_PNR_snp =
+HSB_PNR_l1 = L1_SETS 64
+
 ifeq ($(HSB_BUILD),small)
 export VERILOG_TOP_PARAMS = $(HSB_SMALL_$(HSB_PART))
+endif
+ifeq ($(HSB_BUILD),pnr)
+export VERILOG_TOP_PARAMS = $(HSB_PNR_$(HSB_PART))
 endif
 
 # front end and mapping

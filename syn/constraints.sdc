@@ -11,7 +11,3 @@ set_input_delay -clock clk -max $input_max $inputs
 set_input_delay -clock clk -min $input_min $inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
-
-# the reset net is one unbuffered fanout of every control register until
-# placement inserts its tree, so its paths are left out before placement
-set_false_path -from [get_ports rst]

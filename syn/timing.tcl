@@ -1,6 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# the reset net is one unbuffered fanout of every control register until
+# placement inserts its tree, so its paths are left out here and timed in layout
+set_false_path -from [get_ports rst]
+
 set summary [open $::env(REPORTS_DIR)/hsb_summary.txt w]
 set path_limit 50000
 
