@@ -213,13 +213,16 @@ synth:
 PNR_UNITS := cfg fwd snp grp mshr sq sb l1
 PNR_UNIT ?= $(PNR_UNITS)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(SYN_WORK) HSB_BUILD=pnr
+	WORK_HOME=$(SYN_WORK) HSB_BUILD=pnr NUM_CORES=$(JOBS)
 
+# a unit whose flow fails is still reported, and the next unit still runs
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	@status=0; \
 	for unit in $(PNR_UNIT); do \
-		$(PNR_FLOW) HSB_UNIT=$$unit finish || status=1; \
+		$(PNR_FLOW) HSB_UNIT=$$unit finish && \
+		$(PNR_FLOW) HSB_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/layout.tcl \
+			RUN_LOG_NAME_STEM=7_hsb_layout || status=1; \
 		$(PYTHON) syn/pnr_report.py $(SYN_WORK) hsb_pnr_$$unit || status=1; \
 	done; \
 	exit $$status
