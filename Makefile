@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test coverage formal mutants model synth pnr clean
+.PHONY: all lint elab test coverage formal mutants model synth pnr netlist-test netlist-reset clean
 
 all: lint elab test
 
@@ -226,6 +226,48 @@ pnr:
 		$(PYTHON) syn/pnr_report.py $(SYN_WORK) hsb_pnr_$$unit || status=1; \
 	done; \
 	exit $$status
+
+# gate-level checks of the small build's netlist from make synth SYN_BUILD=small, outside ci
+
+NETLIST = $(SYN_WORK)/results/asap7/hsb_small/base/1_2_yosys.v
+NETLIST_DIR = $(BUILD)/netlist
+NETLIST_MACROS := $(wildcard dv/netlist/fakeram7_*.v)
+NETLIST_TEST ?= abc_pattern
+STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+$(NETLIST):
+	@echo "no netlist at $@: run make synth SYN_BUILD=small first"; exit 1
+
+# verilator takes no UDP tables, so its cell models are written by yosys from the
+# same Liberty files that mapped the netlist
+$(NETLIST_DIR)/cells.v: $(CELL_LIBS)
+	@mkdir -p $(@D)
+	yosys -q -p "read_liberty -ignore_miss_func $(CELL_LIBS); write_verilog -noattr $@"
+
+$(NETLIST_DIR)/hsb_tb: $(NETLIST) $(NETLIST_DIR)/cells.v $(NETLIST_MACROS) dv/tb/* \
+		dv/checkers/hsb_top_checker.sv
+	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(T_small) -Mdir $(@D) -o hsb_tb \
+		--x-assign unique --x-initial unique -Wno-lint -Wno-style \
+		$(NETLIST_DIR)/cells.v $(NETLIST_MACROS) $(NETLIST) dv/checkers/hsb_top_checker.sv \
+		$(wildcard dv/tb/*.cpp)
+
+netlist-test: $(NETLIST_DIR)/hsb_tb
+	rm -rf $(NETLIST_DIR)/logs
+	$(NETLIST_DIR)/hsb_tb $(NETLIST_TEST) +verilator+rand+reset+2 --jobs 1 \
+		--known dv/tests/cases/known_failures.txt --log $(NETLIST_DIR)/logs
+
+# icarus starts every net and flop at X and uses the platform's cell views
+$(NETLIST_DIR)/reset_tb: $(NETLIST) $(NETLIST_MACROS) dv/netlist/hsb_reset_tb.v
+	@mkdir -p $(@D)
+	iverilog -g2005 -Irtl -o $@ -s hsb_reset_tb dv/netlist/hsb_reset_tb.v $(NETLIST_MACROS) \
+		$(NETLIST) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
+
+netlist-reset: $(NETLIST_DIR)/reset_tb
+	vvp -n $< | tee $(NETLIST_DIR)/reset.log
+	grep -q "^PASS" $(NETLIST_DIR)/reset.log
 
 clean:
 	rm -rf $(BUILD)

@@ -33,8 +33,9 @@ module hsb_top_checker #(
 
 endmodule
 
+// the width is taken from the port because a netlist keeps no parameters
 bind hsb_top hsb_top_checker #(
-    .LOAD_PORTS(LOAD_PORTS)
+    .LOAD_PORTS($bits(s_load_ready))
 ) u_checker (
     .clk              (clk),
     .rst              (rst),

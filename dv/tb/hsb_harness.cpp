@@ -1,7 +1,10 @@
 #include <cstdlib>
 #include <sstream>
 
+// the netlist build binds no checker with a DPI call, so it has no DPI header
+#if __has_include("Vhsb_top__Dpi.h")
 #include "Vhsb_top__Dpi.h"
+#endif
 #include "hsb_bits.h"
 #include "hsb_tb.h"
 
