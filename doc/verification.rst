@@ -1002,6 +1002,51 @@ cores.
      - 1.0
      - 1.0
 
+Gate-level checks
+-----------------
+
+The small build's netlist from ``make synth SYN_BUILD=small`` (453,270 cells)
+is simulated in two ways, outside CI. Both read the netlist that Yosys writes
+before placement, with the fakeram7 macros replaced by the behavioural models
+in ``dv/netlist``. A model has one port and no write mask, as the macro has.
+Its ``rd_out`` is unknown after a write and on a cycle without ``ce_in``,
+because the macro leaves it unspecified there, and an unknown enable or
+address on a possible write makes every row unknown.
+
+``make netlist-test`` builds the four-hart harness on the netlist and runs one
+top-level test, ``abc_pattern`` by default (``NETLIST_TEST`` names another).
+Every harness check and the end-of-run TSO and memory checks are on. The
+netlist keeps no internal names, so only the port checker ``hsb_top_checker``
+is bound, and the snoop answer figure is not collected. Verilator does not
+read the UDP tables of the platform's cell views, so its cell models are
+written by Yosys from the Liberty files that mapped the netlist.
+
+``make netlist-reset`` runs the netlist in Icarus Verilog with the platform's
+RVT cell views and ``empty.v``. Every net and flop starts at X and nothing is
+initialized. ``rst`` is held for five cycles with every valid input low,
+every ready input high and every address and data input left unknown. The
+test then checks that every control output is known after the last reset
+edge, just after ``rst`` falls and after each of the next 200 edges:
+
+* ``s_alloc_ready``, ``s_load_ready``, ``s_load_resp_valid``,
+  ``s_mret_valid``, ``s_notice_valid``, ``s_fence_done`` and
+  ``s_amo_resp_valid``
+* ``s_apb_pready`` and ``s_apb_pslverr``
+* ``m_req_valid``, ``m_rsp_ready``, ``m_rdat_ready``, ``m_snp_ready``,
+  ``m_srsp_valid`` and ``m_wdat_valid``
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - result
+     - wall-clock time
+     - peak memory
+   * - ``make netlist-reset``
+     - pass
+     - 8 min 49 s
+     - 4.8 GB (Icarus compile)
+
 Coverage
 --------
 

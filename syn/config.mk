@@ -37,10 +37,10 @@ export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
 HSB_PNR_cfg =
 HSB_PNR_fwd =
 HSB_PNR_snp =
-HSB_PNR_grp ?=
-HSB_PNR_mshr ?= MSHRS 4 WB_BUFFERS 2
-HSB_PNR_sq ?= SQ_ENTRIES 16
-HSB_PNR_sb ?= SB_ENTRIES 4
+HSB_PNR_grp = SB_ENTRIES 16
+HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 2
+HSB_PNR_sq = SQ_ENTRIES 16
+HSB_PNR_sb = SB_ENTRIES 4
 HSB_PNR_l1 = L1_SETS 64
 
 ifeq ($(HSB_BUILD),small)

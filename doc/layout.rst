@@ -1,0 +1,134 @@
+Layout
+======
+
+The block is laid out unit by unit with the OpenROAD flow for ASAP7 at
+400 MHz. ``make pnr`` takes every unit in turn through synthesis, floorplan,
+placement, clock tree synthesis, routing and finishing, and
+``make pnr PNR_UNIT=cfg`` takes one unit. The runs use the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``, with
+``HSB_BUILD=pnr``, and the flow's work area is ``build/flow``. Only one layout
+runs at a time, because a run of 60,000 cells needs about 18 GB.
+
+Runs
+----
+
+The large build synthesizes to about 850,000 cells, far more than one run
+can place and route. A unit that stays under about 40,000 cells is laid out
+at the size of the large build. A larger unit is laid out at a reduced depth
+that keeps every width, lane and port count of the large build, so the
+datapaths, the load ports and the commit lanes are those of the product. Only
+the number of entries, and with it the depth of the select and search trees,
+is smaller. The cell counts below were taken from the flow's synthesis with
+the parameters shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells after synthesis
+     - what the reduction leaves out
+   * - hsb_cfg
+     - large build
+     - 1,907
+     - nothing
+   * - hsb_fwd
+     - large build
+     - 3,705
+     - nothing
+   * - hsb_snp
+     - large build
+     - 8,540
+     - nothing
+   * - hsb_grp
+     - ``SB_ENTRIES=16``
+     - 39,963
+     - one level of the entry select trees
+   * - hsb_sq
+     - ``SQ_ENTRIES=16``
+     - 27,370
+     - two levels of the entry select and age compare trees
+   * - hsb_l1
+     - ``L1_SETS=64``
+     - not measured alone
+     - one address bit of the tag and data macros and the set walk
+
+The hsb_snp count is that of the whole-block synthesis of the large build.
+hsb_l1 keeps its data banks and tag copies as fakeram7 macros. In the
+whole-block synthesis of the small build, whose hsb_l1 also has 64 sets, it
+takes 75,101 cells, which is past what one run can route within the memory
+of the machine.
+
+The worst paths of the whole-block synthesis end in hsb_mshr, hsb_l1 and
+hsb_grp (see the README). In hsb_sq the paths that set the clock run through
+the entry search, whose depth grows with the logarithm of the entry count, so
+the full-size pre-placement slack of ``make synth`` remains the reference for
+those paths and the layout adds the wire and clock tree effects.
+
+hsb_mshr cannot be reduced below about 65,000 cells by its parameters. At
+``MSHRS=4`` and ``WB_BUFFERS=2`` it synthesizes to 77,648 cells, of which the
+outbound data queue (``hsb_mshr_obq``) takes 46,069. The queue holds twelve
+lines whatever the parameters, because its depth is a local parameter of
+hsb_mshr.
+
+Constraints
+-----------
+
+The clock is 2,500 ps. Every input other than ``clk`` has 500 ps of maximum
+and 50 ps of minimum input delay, and every output 500 ps of maximum and
+0 ps of minimum output delay, at both corners. The SDC has no timing
+exception. ``syn/timing.tcl``, which times the netlist before placement for
+``make synth``, sets a false path from ``rst``, because the reset net is one
+unbuffered fanout of every control register until placement builds its
+buffer tree. The layout stages time ``rst`` as any other input.
+
+Pass criteria
+-------------
+
+A unit passes when every net is routed, the router reports no DRC violation,
+and neither setup nor hold slack is negative at the slow (WC) or fast (BC)
+corner after routing, with parasitics extracted from the routed layout.
+
+``syn/layout.tcl`` reads the final database and its parasitics and writes
+the worst setup and hold slack per corner and the number of signal nets with
+two or more pins and no routed wire. ``syn/pnr_report.py`` reads that summary
+and the flow's own metrics and prints the cell count, area and utilization
+after routing (standard cells, tap cells and buffers, without fillers), the
+slack per corner, the router DRC count, the unrouted nets and the sum of the
+stage times. It fails on a missing report, a line it cannot read or any
+violation.
+
+Results
+-------
+
+Slack is in picoseconds and area in square micrometres. Run time is the sum
+of the flow's stage times on a machine shared with other builds, where the
+flow got about a fifth of a core per thread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - utilization
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - router DRC
+     - unrouted
+     - run time
+     - peak memory
+   * - hsb_cfg
+     - 2,287
+     - 276.7
+     - 43.8 %
+     - 867.3
+     - 5.7
+     - 1,240.3
+     - 22.2
+     - 0
+     - 0
+     - 81 min
+     - 3.1 GB
