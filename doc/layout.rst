@@ -59,17 +59,42 @@ whole-block synthesis of the small build, whose hsb_l1 also has 64 sets, it
 takes 75,101 cells, which is past what one run can route within the memory
 of the machine.
 
-The worst paths of the whole-block synthesis end in hsb_mshr, hsb_l1 and
-hsb_grp (see the README). In hsb_sq the paths that set the clock run through
-the entry search, whose depth grows with the logarithm of the entry count, so
-the full-size pre-placement slack of ``make synth`` remains the reference for
-those paths and the layout adds the wire and clock tree effects.
+Before placement, the worst setup path of hsb_sq at 16 entries runs from the
+forwarding address port (``fwd_sq_addr``) through the entry search to
+``result_pending_reg``, with 1,266.7 ps of slack at the slow corner, against
+963.6 ps for the 64 entries of the large build synthesized alone. The search
+depth grows with the logarithm of the entry count, so the full-size slack of
+``make synth`` remains the reference for that path and the layout adds the
+wire and clock tree effects. hsb_grp at 16 SB entries has 149.0 ps on the
+path from ``cfg_rank_bits`` to ``probe_reg``, which does not depend on the
+entry count.
 
-hsb_mshr cannot be reduced below about 65,000 cells by its parameters. At
-``MSHRS=4`` and ``WB_BUFFERS=2`` it synthesizes to 77,648 cells, of which the
-outbound data queue (``hsb_mshr_obq``) takes 46,069. The queue holds twelve
-lines whatever the parameters, because its depth is a local parameter of
-hsb_mshr.
+Two units stay above the aim at every depth that elaborates, because most of
+their cells sit in blocks whose count is a port or lane count of the large
+build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells after synthesis
+     - fixed part
+   * - hsb_sb
+     - ``SB_ENTRIES=4 GROUP_LINES=2``
+     - 57,716
+     - four bulk read ports (5,462 cells each) and the forwarding search of
+       both load ports (12,000)
+   * - hsb_mshr
+     - ``MSHRS=4 WB_BUFFERS=2``
+     - 77,648
+     - the outbound data queue ``hsb_mshr_obq`` (46,069), which holds twelve
+       lines whatever the parameters because its depth is a local parameter
+
+hsb_sb elaborates only with more entries than group lines (``SB_ENTRIES=16
+GROUP_LINES=16`` and ``SB_ENTRIES=4 GROUP_LINES=4`` are refused by slang), so
+four entries take two-line groups. Both units are set up for ``make pnr`` at
+these depths, although a run of 60,000 cells already needs about 18 GB.
 
 Constraints
 -----------
