@@ -66,8 +66,8 @@ forwarding address port (``fwd_sq_addr``) through the entry search to
 depth grows with the logarithm of the entry count, so the full-size slack of
 ``make synth`` remains the reference for that path and the layout adds the
 wire and clock tree effects. hsb_grp at 16 SB entries has 149.0 ps on the
-path from ``cfg_rank_bits`` to ``probe_reg``, the least of any unit run
-so far.
+path from ``cfg_rank_bits`` to ``probe_reg``, the least of any unit
+synthesized alone.
 
 Two units stay above the aim at every depth that elaborates, because most of
 their cells sit in blocks whose count is a port or lane count of the large
