@@ -1046,6 +1046,16 @@ edge, just after ``rst`` falls and after each of the next 200 edges:
      - pass
      - 8 min 49 s
      - 4.8 GB (Icarus compile)
+   * - ``make netlist-test``
+     - no result
+     - more than 75 min
+     - 4.4 GB (Verilator)
+
+Verilator was still converting the netlist after 75 minutes, before any C++
+was compiled, so the netlist has not run a top-level test. The reset test was
+also run on the RTL of the small build in Icarus, where it passes, and with
+``rst`` never asserted, where it fails with unknown control outputs, so the
+check does detect X.
 
 Coverage
 --------
