@@ -127,8 +127,8 @@ Results
 -------
 
 Slack is in picoseconds and area in square micrometres. Run time is the sum
-of the flow's stage times on a machine shared with other builds, where the
-flow got about a fifth of a core per thread.
+of the flow's stage times, run at low priority on a machine shared with other
+builds.
 
 .. list-table::
    :header-rows: 1
@@ -157,3 +157,6 @@ flow got about a fifth of a core per thread.
      - 0
      - 81 min
      - 3.1 GB
+
+hsb_cfg passes. The other units have no finished layout, so ``make pnr`` has
+not passed for the block.
