@@ -158,5 +158,7 @@ builds.
      - 81 min
      - 3.1 GB
 
-hsb_cfg passes. The other units have no finished layout, so ``make pnr`` has
-not passed for the block.
+hsb_cfg passes. The first hsb_fwd run stopped at pin placement, because its
+1,600 pins need a die edge of 153.6 um and a die at 40 percent utilization has
+149.1 um. hsb_fwd is therefore laid out at 30 percent. The other units have no
+finished layout, so ``make pnr`` has not passed for the block.

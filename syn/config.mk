@@ -76,6 +76,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # layout
 export CORE_UTILIZATION = 40
+# hsb_fwd has 1,600 pins on about 3,700 cells, and at 40 percent its die edge
+# holds only 1,492 pin positions, so its die is sized for the pins
+ifeq ($(HSB_BUILD)$(HSB_UNIT),pnrfwd)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
