@@ -32,8 +32,22 @@ export VERILOG_INCLUDE_DIRS = $(HSB_ROOT)/rtl
 export VERILOG_DEFINES = -D HSB_ASAP7_MACROS
 export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
 
+# layout runs: full size below about 40,000 cells, otherwise reduced depths
+# that keep every width, lane and port count of the large build
+HSB_PNR_cfg =
+HSB_PNR_fwd =
+HSB_PNR_snp =
+HSB_PNR_grp = SB_ENTRIES 16
+HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 2
+HSB_PNR_sq = SQ_ENTRIES 16
+HSB_PNR_sb = SB_ENTRIES 4 GROUP_LINES 2
+HSB_PNR_l1 = L1_SETS 64
+
 ifeq ($(HSB_BUILD),small)
 export VERILOG_TOP_PARAMS = $(HSB_SMALL_$(HSB_PART))
+endif
+ifeq ($(HSB_BUILD),pnr)
+export VERILOG_TOP_PARAMS = $(HSB_PNR_$(HSB_PART))
 endif
 
 # front end and mapping
@@ -62,6 +76,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # layout
 export CORE_UTILIZATION = 40
+# hsb_fwd has 1,600 pins on about 3,700 cells, and at 40 percent its die edge
+# holds only 1,492 pin positions, so its die is sized for the pins
+ifeq ($(HSB_BUILD)$(HSB_UNIT),pnrfwd)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
