@@ -534,7 +534,8 @@ line stays marked and is set aside until every other marked line of both
 banks has been offered, so one busy line never holds up the rest and the
 offer is made in every cycle in which a line is marked. The valid can
 therefore drop, or name another line, without a transfer. A head line that
-keeps being refused delays the first lock until it is taken.
+keeps being refused delays its own lock, and every lock after it, until it is
+taken.
 
 Every prefetch that ``hsb_mshr`` takes ends with exactly one of the two
 indications below, each valid for one cycle. Both can come in the same cycle
@@ -561,19 +562,21 @@ A prefetch that was Nacked is not sent again. The one exception is a
 failed lock: the item's lines that are neither locked nor pending are then
 probed again and prefetched if they are still not owned.
 
-A lock phase starts when the parking buffer is empty (``snp_park_empty``), no
-line of the item is pending or waiting to send its prefetch, and the item is
-not held. An item is held while ``cfg_lock_hold`` is high and ``sb_grp_epoch``
-equals ``cfg_epoch``. Its probes and prefetches go on. The hold is checked
-again on the request itself, so a first lock that was loaded in the cycle
-before the hold rose is withdrawn and never reaches the pipeline. Once the
-first lock has been taken, the phase runs to its end.
+A lock phase starts when the parking buffer is empty (``snp_park_empty``) and
+the item is not held. It does not wait for the prefetches of the item. An item
+is held while ``cfg_lock_hold`` is high and ``sb_grp_epoch`` equals
+``cfg_epoch``. Its probes and prefetches go on. The hold is checked again on
+the request itself, so a first lock that was loaded in the cycle before the
+hold rose is withdrawn and never reaches the pipeline. Once the first lock has
+been taken, the phase runs to its end.
 
 Ranks are the low ``cfg_rank_bits`` bits of each line, taken every cycle
 rather than at the take, so an item held across a change of modulus locks in
 the order of the new one. Locks issue one a cycle in ascending rank, and each
-lock checks ownership itself. A lock whose line is pending waits for it. After
-a failed lock the sequencer sends the ordered request on the reserved MSHR
+lock checks ownership itself. A lock whose line is pending, or marked and not
+yet sent, waits for its prefetch to end, while the lines of lower rank are
+already locked, so the lock phase overlaps the prefetches of its item. After a
+failed lock the sequencer sends the ordered request on the reserved MSHR
 (Upgrade when the lock failed in S, with the pinned way, ReadUnique
 otherwise), probes the remaining lines again, and continues after the locked
 install. After an item whose lock failed, the next item issues all of its

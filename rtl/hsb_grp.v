@@ -360,9 +360,9 @@ module hsb_grp #(
   // request selection
   // locks go first and probes fill the cycles in which no lock may issue, head
   // before next group
-  // a lock waits while its line has a prefetch in flight, and the first lock
-  // waits for every line of the item, so that a line on its way is not asked for
-  // again on the reserved mshr
+  // a lock waits while its own line has a prefetch queued or in flight, so that
+  // a line on its way is not asked for again on the reserved mshr. The first lock
+  // does not wait for the other lines, so the locks overlap their prefetches
   // after a failed lock the next item probes every line before its first lock,
   // so that its missing lines are prefetched together
   // a first lock already loaded when the hold rises is withdrawn at the output,
@@ -376,9 +376,10 @@ module hsb_grp #(
   wire probe_any = |probe_reg;
   wire lines_ready;
   wire head_flight = |(flight_valid_reg & ~flight_next_reg);
-  wire first_ready = snp_park_empty && !epoch_hold && pending_reg == 0 && prefetch_reg == 0;
-  wire lock_allowed = state_run && pick_valid && !hold_reg && !result_fail &&
-      !pending_reg[pick_slot] && (phase_reg || first_ready) &&
+  wire first_ready = snp_park_empty && !epoch_hold;
+  wire pick_waits = pending_reg[pick_slot] || prefetch_reg[pick_slot];
+  wire lock_allowed = state_run && pick_valid && !hold_reg && !result_fail && !pick_waits &&
+      (phase_reg || first_ready) &&
       !(probe_lead_reg && (probe_any || head_flight));
   wire load_lock = req_free && lock_allowed;
   wire load_probe = state_run && req_free && probe_any && !lock_allowed && !lines_ready;
