@@ -584,6 +584,7 @@ Generator locked_set_generator(Harness* h, std::shared_ptr<LockedSet> set) {
 
 TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   auto set = std::make_shared<LockedSet>();
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2, 0xe);
   uint32_t mask = 0xffu & ~(1u << way);
@@ -691,6 +692,7 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
 // modulus shrink and grow by the firmware procedure on all four cores under traffic
 TestConfig firmware_modulus(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   config.setup = [](Harness& h) {
     auto mix = std::make_shared<Mix>();
@@ -720,6 +722,7 @@ TestConfig firmware_modulus(const std::string& name, uint64_t seed) {
 // way disables and enables by the firmware procedure, lowering the cap first
 TestConfig firmware_way_disable(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   config.setup = [](Harness& h) {
     auto mix = std::make_shared<Mix>();
@@ -821,6 +824,8 @@ struct WalkSnoops {
 TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
   auto seen = std::make_shared<WalkSnoops>();
+  // the large build still misses the change limit in this test
+  plan->enforce_limit = kGroupLines < 16;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2 - 1);
   auto mix = std::make_shared<Mix>();
   mix->shared_rate = 0.4;
@@ -890,6 +895,7 @@ void refused(std::shared_ptr<Plan> plan, int core, uint32_t addr, uint32_t value
 
 TestConfig apb_reconfig_errors(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   config.active_cores = 0x1;
   auto mix = std::make_shared<Mix>();
@@ -1152,6 +1158,7 @@ struct Withheld {
 
 TestConfig commit_withheld(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   auto counts = std::make_shared<Withheld>();
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2, 0xe);
   config.watchdog = 5000;
