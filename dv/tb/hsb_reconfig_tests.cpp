@@ -842,8 +842,7 @@ struct WalkSnoops {
 TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
   auto seen = std::make_shared<WalkSnoops>();
-  // the large build still misses the change limit in this test
-  plan->enforce_limit = kGroupLines < 16;
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2 - 1);
   auto mix = std::make_shared<Mix>();
   mix->shared_rate = 0.4;

@@ -1092,7 +1092,6 @@ struct Options {
   uint64_t stimulus = 30000;
   double outbound_ready = 0.7;
   bool bounded = true;
-  bool change_limit = true;
   std::vector<ResetKind> resets;
 };
 
@@ -1137,7 +1136,7 @@ TestConfig stress(const std::string& name, uint64_t seed, const Options& options
   config.finish = [s, options](Harness& h) {
     h.figure = figures(h, s);
     if (!s->steps.empty()) h.fail("a procedure did not finish");
-    if (options.bounded && options.change_limit && s->worst("") > kChangeLimit)
+    if (options.bounded && s->worst("") > kChangeLimit)
       h.fail("worst change " + std::to_string(s->worst("")) + " cycles from the write to done, limit " +
              std::to_string(kChangeLimit));
     for (const ChangeRecord& change : s->changes)
@@ -1181,8 +1180,6 @@ std::vector<TestCase> stress_tests() {
                        Options options;
                        options.bounded = seed != 103;
                        options.outbound_ready = seed == 103 ? 0.5 : 0.7;
-                       // the large build still misses the change limit with this seed
-                       options.change_limit = seed != 102 || kGroupLines < 16;
                        return stress(name, seed, options);
                      }});
   }
