@@ -602,6 +602,7 @@ Generator locked_set_generator(Harness* h, std::shared_ptr<LockedSet> set) {
 
 TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   auto set = std::make_shared<LockedSet>();
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2, 0xe);
   uint32_t mask = 0xffu & ~(1u << way);
@@ -710,6 +711,7 @@ TestConfig way_disable_locked(const std::string& name, uint64_t seed, int way) {
 // modulus shrink and grow by the firmware procedure on all four cores under traffic
 TestConfig firmware_modulus(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   config.setup = [](Harness& h) {
     auto mix = std::make_shared<Mix>();
@@ -739,6 +741,7 @@ TestConfig firmware_modulus(const std::string& name, uint64_t seed) {
 // way disables and enables by the firmware procedure, lowering the cap first
 TestConfig firmware_way_disable(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   config.setup = [](Harness& h) {
     auto mix = std::make_shared<Mix>();
@@ -840,6 +843,7 @@ struct WalkSnoops {
 TestConfig walk_snoops(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
   auto seen = std::make_shared<WalkSnoops>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2 - 1);
   auto mix = std::make_shared<Mix>();
   mix->shared_rate = 0.4;
@@ -916,6 +920,7 @@ void refused(std::shared_ptr<Plan> plan, int core, uint32_t addr, uint32_t value
 
 TestConfig apb_reconfig_errors(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   config.active_cores = 0x1;
   auto mix = std::make_shared<Mix>();
@@ -1178,6 +1183,7 @@ struct Withheld {
 
 TestConfig commit_withheld(const std::string& name, uint64_t seed) {
   auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
   auto counts = std::make_shared<Withheld>();
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2, 0xe);
   config.watchdog = 5000;
