@@ -75,8 +75,8 @@ Parameters and builds
 
 The physical address is 48 bits and a line is 64 bytes, so a line address is
 42 bits. The largest rank modulus is ``L1_SETS * L1_WAYS`` (1024 and 512).
-``SB_ENTRIES`` must be larger than ``GROUP_LINES``, and both are powers of
-two; the RTL does not elaborate otherwise.
+``GROUP_LINES`` must be smaller than ``SB_ENTRIES``, or the RTL does not
+elaborate.
 Below, ``W`` stands for ``COMMIT_WIDTH``, ``P`` for ``LOAD_PORTS`` and
 ``Q`` for ``$clog2(SQ_ENTRIES)+1``, the width of an SQ index with its wrap
 bit. A vector port carries lane ``i`` in bits ``[i*n +: n]``.
