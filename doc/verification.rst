@@ -881,7 +881,8 @@ with no fence behind them are not measured. No target exists for it.
      - four
      - 70 percent, bounded
 
-Both builds ran the six stress tests, and all pass. Before a victim's
+Both builds ran the six stress tests, and every check of each passes except
+the snoop answer figure (see Status). Before a victim's
 write-back buffer waited for the MSHRs open on its line (design review row
 R12), four of the twelve runs stopped on the bound MSHR checker's
 one-transaction-per-line assertion during a way disable, and in three of them
@@ -896,28 +897,28 @@ these, the worst change as total (drain, walk, revisit, ordered requests).
      - large: worst change, worst store to visibility (cycles)
      - small: worst change, worst store to visibility (cycles)
    * - ``stress_reconfig_1``
-     - 2,474 (2,472, 6, 2, 21), 3,740
-     - 1,366 (1,364, 2, 2, 12), 2,672
+     - 1,878 (1,870, 140, 8, 15), 4,321
+     - 1,588 (1,586, 2, 2, 11), 2,222
    * - ``stress_reconfig_2``
-     - 1,896 (1,894, 6, 2, 12), 4,223
-     - 1,096 (1,094, 2, 2, 8), 2,508
+     - 1,472 (1,472, 2, 0, 15), 3,672
+     - 1,022 (1,022, 2, 0, 8), 2,651
    * - ``stress_reconfig_3``
-     - 2,638 (2,638, 2, 0, 18), 5,700
-     - 1,466 (1,464, 2, 2, 10), 3,255
+     - 1,962 (1,962, 2, 0, 14), 4,257
+     - 1,538 (1,538, 6, 0, 8), 2,957
    * - ``stress_reset_1``
-     - 2,380 (2,378, 164, 2, 18), 3,961
-     - 1,034 (1,032, 6, 2, 9), 2,205
+     - 1,858 (1,856, 12, 2, 17), 3,380
+     - 1,316 (1,316, 8, 0, 7), 2,537
    * - ``stress_reset_2``
-     - 1,862 (1,862, 2, 0, 13), 4,285
-     - 1,084 (1,082, 6, 2, 9), 2,774
+     - 1,846 (1,846, 2, 0, 18), 2,817
+     - 998 (998, 2, 0, 4), 1,952
    * - ``stress_reset_3``
-     - 1,768 (1,766, 2, 2, 16), 3,308
-     - 1,202 (1,200, 2, 2, 9), 2,695
+     - 1,620 (1,620, 2, 0, 15), 4,029
+     - 1,276 (1,276, 2, 0, 8), 2,934
 
-Three changes of the large build took longer than 2,000 cycles: a way
-disable in ``stress_reconfig_1`` and one in ``stress_reset_1`` within the
-bounds of "Write-back budget", and a modulus change in ``stress_reconfig_3``,
-whose outbound channels have no bound. Nearly all of each was drain.
+Every change of these runs was done within 2,000 cycles, and the runs whose
+outbound channels keep to the bounds of "Write-back budget" fail a change
+that takes longer. The margin is small on the large build, where the drain of
+the old-epoch groups is nearly all of each change.
 
 Formal
 ------

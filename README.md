@@ -37,7 +37,8 @@ rollback or a central arbiter.
   overlapped with the current group's locks and bulk write, lock phase started
   only with the parking buffer empty, locks in strictly ascending rank, squash
   and ordered ReadUnique or Upgrade on the reserved MSHR after a failed lock,
-  merge of old data only from the operation that sets the lock, bulk write of
+  each lock waiting only for the prefetch of its own line, merge of old data
+  only from the operation that sets the lock, bulk write of
   up to four lines a cycle, all locks cleared in one cycle. AMOs (swap, add,
   and, or, xor, min, max, minu, maxu, 32 and 64 bits) run as one-line groups.
 - L1 of 64 KB, 8 ways, with one tag copy per load port and one for the
@@ -47,7 +48,7 @@ rollback or a central arbiter.
   locks and way-walk steps. A fill never waits for a write-back buffer: with a
   dirty victim and no free buffer it takes a clean or invalid way or completes
   without allocating. A grant that finds its line present keeps a dirty or
-  locked copy.
+  locked copy. A prefetch fill never evicts a line of the head group.
 - 16 MSHRs with merged load waiters, the last reserved for ordered requests
   with its own write-back buffer, two-phase write-back with cancel, CompAck,
   replay of waiting loads when a transaction ends without data. A prefetch
@@ -113,9 +114,11 @@ runs it, and then runs `make coverage` (line, branch and cover-point coverage
 from the data that the large build's top-level tests leave), `make formal`
 (the SymbiYosys proofs in `dv/formal`) and `make mutants` (every row of
 `dv/mutants/mutants.tsv`, as many rows at once as the machine has
-processors). `make model` runs the Murphi models and `make synth`
+processors). Outside CI, `make model` runs the Murphi models, `make synth`
 synthesizes and times the block with the OpenROAD flow that `FLOW_HOME`
-names, both outside CI.
+names, `make pnr` lays it out unit by unit with the same flow, and
+`make netlist-reset` and `make netlist-test` simulate the small build's
+netlist from `make synth SYN_BUILD=small`.
 
 ## Measured results
 
@@ -131,16 +134,21 @@ requirements of the block.
 | committed stores a cycle, each store to a different line | none | 0.615 | 0.500 |
 | stores per data-array line write, four-line stream, group mode, reset drain timer and watermark | at least 8 | 31.7 | 16.0 |
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
-| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.872 | 0.520 |
-| lines of that copy first owned through ReadUniquePrefetch | none | 3,987 of 4,000 | 3,963 of 4,000 |
-| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,540 | 1,716 |
-| the same, every line of the way dirty, one limit a change (`dr18_dr19_change_time_1`, `_2`) | at most 2,000 | 1,920 | 874 |
-| the same, worst over every other reconfiguration test | none | 2,536 | 1,094 |
-| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | none | 2,474 / 2,638 | 1,366 / 1,466 |
-| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,285 / 5,700 | 2,774 / 3,255 |
-| largest answer time of a snoop to an unlocked line, cycles, over every top-level test, in `stress_reconfig_3` on both builds (missed, see known issues) | at most 12 | 39 | 39 |
+| committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.944 | 0.538 |
+| lines of that copy first owned through ReadUniquePrefetch | none | 3,981 of 4,000 | 3,957 of 4,000 |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,836 | 978 |
+| the same, every line of the way dirty, a limit for each change (`dr18_dr19_change_time_1`, `_2`) | at most 2,000 | 1,432 | 780 |
+| the same, worst over every other reconfiguration test (`dr16_back_to_back`) | none | 2,382 | 1,658 |
+| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | at most 2,000 in the first | 1,878 / 1,962 | 1,588 / 1,538 |
+| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,321 / 4,257 | 2,934 / 2,957 |
+| largest answer time of a snoop to an unlocked line, cycles, over every top-level test (`stress_reconfig_3`, missed, see known issues) | at most 12 | 36 | 46 |
 | the same, among snoops whose outbound channels stayed ready | at most 12 | 9 | 9 |
-| snoops measured of those accepted, over every top-level test | none | 616,387 of 626,811 | 515,453 of 524,120 |
+| snoops measured of those accepted, over every top-level test | none | 790,995 of 804,162 | 597,118 of 607,624 |
+
+A change is done once the old epoch has drained and the walk has finished,
+with the revisits that follow the drain. In every figure above the drain is
+the longest part (the verification chapter gives the drain, walk, revisit
+and ordered requests of each test).
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
 the copy is `copy_stream_cold`, and the change times come from
@@ -192,8 +200,8 @@ keep its instance name (`u_l1.u_data`).
 
 The constraints in `syn/constraints.sdc` give every port 500 ps of maximum
 input and output delay, 50 ps of minimum input delay and 0 ps of minimum
-output delay. Paths from `rst` are left out until placement buffers the reset
-net. Each data bank maps to one fakeram7_256x256 (two stacked
+output delay. The timing script of `make synth` leaves out paths from `rst`,
+because the reset net is not buffered before placement. Each data bank maps to one fakeram7_256x256 (two stacked
 fakeram7_64x256 in the small build), and each tag copy to five
 fakeram7_128x64. `make synth SYN_UNIT=sq` synthesizes one unit from the same
 config, with the default parameters of the unit, which are those of the large
@@ -258,56 +266,92 @@ figures include its macros, 8 fakeram7_256x256 and 15 fakeram7_128x64 in the
 large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
 (`make synth SYN_UNIT=l1 SYN_BUILD=small`).
 
+### Place and route
+
+`make pnr` takes each unit through the stock OpenROAD flow for ASAP7 at
+400 MHz, from the config and SDC of `make synth`, one unit at a time, and
+`syn/pnr_report.py` fails a run on a missing report, an unrouted net, a DRC
+violation or negative slack. Units under about 40,000 cells are laid out at
+the size of the large build and larger ones at a reduced depth that keeps
+every width, lane and port count (`doc/layout.rst` gives the parameters and
+the reasons). Reset is timed from placement on. Only hsb_cfg has been laid
+out so far.
+
+| unit | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
+|---|---|---|---|---|---|---|---|
+| hsb_cfg, large build | 2,287 | 276.7 | 43.8 % | 867.3 / 1,240.3 | 5.7 / 22.2 | 0 | 0 |
+
+`make netlist-reset` simulates the small build's netlist (453,270 cells from
+`make synth SYN_BUILD=small`, with simulation models of the macros written
+for this project) in Icarus from X with no initial values, and passes: after
+reset every valid and ready of the core, L2 and snoop ports, `s_apb_pready`,
+`s_apb_pslverr`, fence and AMO completion are known.
+
 ## Known issues
 
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
 - The 12-cycle snoop answer limit is missed while `m_srsp_ready` is low. In
-  `random_stall_heavy`, `reconfig_time_2`, `stress_reconfig_1` to `_3` and
-  `stress_reset_1` to `_3` (both builds, known failures for their answer
-  figure only) 30,385 snoops of the large build and 25,230 of the small build
-  were answered late, the largest after 39 cycles. Responses leave in order,
-  and a response that a low ready holds delays those of every later snoop,
-  which the acceptance rule (up to eight responses outstanding) does not
-  bound. With the outbound channels ready throughout, no answer took more
-  than 9 cycles.
-- The 2,000-cycle change target holds in `reconfig_time_1` to `_3` and
-  `dr18_dr19_change_time_1` and `_2` on both builds, but other runs of the
-  large build took longer. In `dr16_back_to_back` a rewrite of RANK_CAP with
-  its own value took 2,536 cycles, in `dr9_walk_snoops` a way enable took
-  2,106, and in the random stress tests a way disable took 2,474 cycles
-  within the write-back budget and a modulus change 2,638 with the outbound
-  channels ready half the time and no bound. In every one of them the drain
-  of the old-epoch groups is the whole time (the walk and its revisits end
-  earlier), and those drains wait on ordered requests that the home holds
-  while other harts keep the same lines locked (up to 21 ordered requests in
-  one change). The walk now overlaps the drain, which shortened the walk
-  part, but the small build's `reconfig_time_2` rose from 1,026 to 1,716
-  cycles, all of it in the drain, and no cause has been isolated. The
-  figures move by hundreds of cycles with small timing changes.
-- Timing is checked after synthesis only, without placement, wire load or
-  clock tree, and there is no `make pnr`. The block is mapped with ABC's
-  area script, because the speed script had not mapped the SB after half an
-  hour before its split; the whole block has not been run with the speed
-  script since.
+  `random_stall_heavy`, `reconfig_time_2`, `stress_reconfig_1` to `_3`,
+  `stress_reset_1` to `_3` and `dr18_dr19_change_time_2` (both builds, known
+  failures for their answer figure only, every other check of these tests
+  passes) snoops were answered up to 36 cycles (large) and 46 (small) after
+  acceptance. Responses leave in order, and a response that a low ready holds
+  delays those of every later snoop, which the acceptance rule (up to eight
+  responses outstanding) does not bound. With the outbound channels ready
+  throughout, no answer took more than 9 cycles. The last data beat of a
+  SnpRespData can leave 13 cycles after acceptance with both readies high,
+  because the outbound data threshold does not count the beats of snoops
+  already accepted. A lower threshold alone made `dr2_park_full` worse (17
+  cycles), so the fix needs a change of the acceptance rule and of the
+  outbound share of the walk, which has not been reviewed.
+- The 2,000-cycle change target holds in every test that enforces it
+  (`reconfig_time_*`, `dr18_dr19_change_time_*`, the bounded stress tests),
+  but `dr16_back_to_back` took 2,382 cycles (large) for a rewrite of RANK_CAP
+  with its own value, nearly all of it drain, with 14 ordered requests. A
+  drain is spent mostly on ordered requests after failed locks (80 to 175
+  cycles each while other harts hold the same lines locked), and most of
+  those lines had come by prefetch and were taken by another block's
+  prefetch before their lock. Two attempts were made: each lock now waits
+  only for the prefetch of its own line instead of those of the whole group
+  (kept, because it raised the cold copy from 0.872 to 0.944 stores a cycle,
+  but drains stayed as long), and a second probe of the next group's lines
+  when it becomes the head (dropped, fewer failed locks but no shorter
+  drain). The large build's stress margins are small (1,846 to 1,878 cycles).
+- `make pnr` has laid out hsb_cfg only (see Layout). hsb_fwd stopped at pin
+  placement in its first run and was not run again with the lower
+  utilization, and hsb_snp, hsb_grp and hsb_sq did not finish. hsb_sb,
+  hsb_mshr and hsb_l1 stay above the size that one run takes at every
+  reduced depth that elaborates (57,716, 77,648 and 75,101 cells), because
+  their bulk read ports, outbound data queue (whose depth is a local
+  parameter) and macros do not shrink with the depth. `make synth` was not
+  run again after the changes of this release, so its figures are those of
+  the RTL before the overlapped walk.
+- `make synth` maps the block with ABC's area script, because the speed
+  script had not mapped the SB after half an hour before its split, and the
+  whole block has not been run with the speed script since.
+- `make netlist-test` has no result: Verilator was still converting the
+  small build's netlist (453,270 cells) after 92 minutes. `make
+  netlist-reset` passes on that netlist.
 - The proofs of `make formal` run at small sizes only. The hsb_grp proofs
   are bounded at depth 16, because neither abc pdr nor k-induction closed
   them within the 600 s limit. No proof covers the answer time of a parked
-  snoop after the unlock.
-- `.ci/run` took 27 minutes on a clean clone on an eight-processor machine
-  that a synthesis run shared, 11 of them in the mutant run, and used 83
-  minutes of processor time. It has not been timed on fewer processors.
+  snoop after the unlock. In the hsb_l1 lock proof the head and next group
+  lines are free, so it does not depend on the walk's pass-over of group
+  lines or on the prefetch guard.
 - Line coverage counts only procedural code, because Verilator puts no line
   point on a continuous assignment. The cover point `c_fill_keep` (a data
-  grant that finds its line dirty or locked) was never hit, and it stands in
-  `dv/coverage/known_misses.txt`.
+  grant that finds its line dirty or locked) is never hit and stands in
+  `dv/coverage/known_misses.txt`. No test reached it: the sequencer sends no
+  ReadUniquePrefetch for a line that is installed or that has a request open
+  when it is probed, in every case that was tried, but no proof shows that
+  the path is unreachable, so its RTL stays.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
   rates (see the table): prefetches leave a quarter of the ordinary MSHRs to
-  loads, and the sequencer waits for every line of a group before its first
-  lock and looks only one group ahead.
+  loads, and the sequencer looks only one group ahead.
   In a test with two lines that every core shares and snoops at a high rate,
   a store took up to about 9,000 cycles to become visible. Only the stress
   tests measure the time from commit to visibility, and only for stores
@@ -323,9 +367,17 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   eight tag bits). The tests `prefetch_head_group` and
   `prefetch_head_group_change`, which fail when a line is fetched more than
   twice in such a drain, pass on both builds, but they did not reproduce the
-  case without the change either, so no test shows the fix.
+  case without the change either, so no test shows the fix. In group mode,
+  a head-group line was fetched three times in one drain when the group's
+  own lines overfilled a set of seven enabled ways, and those tests count
+  only the rounds in narrow mode.
+- A pinned Upgrade whose way is being disabled keeps its pin until the
+  group's unlock clears every pin, where the pipeline model drops it when
+  the grant is placed elsewhere. This was judged harmless by reading, and is
+  not model-checked.
 - The protocol models stay far below full size (two-way single-set caches,
-  two-line groups, two ranks), and a group together with a load miss on one
+  two-line groups, two ranks where the requirements name four), and a
+  group together with a load miss on one
   block is checked only by a hand run that did not finish. The pipeline
   model checks the walk that overlaps the drain with one set and one group
   at a time, so the pass-over of next-group lines and the walk's share of
