@@ -196,6 +196,7 @@ TestConfig fill_all_locked(const std::string& name, uint64_t seed, int ways) {
     h.home.config.valid_gap = 0.0;
     h.home.config.slow_lines = {run->contended};
     h.home.config.slow_extra = kGrantDelay;
+    h.home.config.nack_prefetch_lines = {run->contended};
 
     std::vector<uint64_t> own = run->group;
     own.push_back(run->loaded);
@@ -207,7 +208,8 @@ TestConfig fill_all_locked(const std::string& name, uint64_t seed, int ways) {
     h.cores[0].flush_rate = 0.0;
     h.cores[0].load_port_rate = 1.0;
 
-    // core 1 reads the waiting line, so core 0 keeps losing it to S and its lock needs an Upgrade
+    // core 1 reads the waiting line, so core 0 keeps losing it to S. The home Nacks core 0's prefetches of
+    // that line, because a lock would otherwise wait for its prefetch and never send the ordered request
     std::vector<Instr> reads;
     for (uint64_t word = 0; word < 8; ++word) {
       reads.push_back(load((run->contended << 6) + 8 * word));

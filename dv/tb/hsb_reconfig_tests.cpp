@@ -1640,11 +1640,15 @@ TestConfig commit_before_cap(const std::string& name, uint64_t seed) {
   TestConfig config = plan_config(name, seed, plan, kMaxRankLog2);
   int lower = kMaxRankLog2 - 1;
   config.boot = [plan](Harness& h, int core) { boot_commit_refused(h, plan, core, kMaxRankLog2); };
-  config.setup = [](Harness& h) {
+  config.setup = [run](Harness& h) {
     auto mix = std::make_shared<Mix>();
     mix->shared_rate = 0.6;
     mix->burst_rate = 0.15;
     standard_mix(h, mix, 64, false);
+
+    // the reset core offers every ready load, because a port left idle at random would let the load
+    // injected during the reset miss the first cycle after it
+    h.cores[run->target].load_port_rate = 1.0;
   };
   config.every_cycle = [plan, run](Harness& h, uint64_t) {
     plan->run(h);
