@@ -850,8 +850,9 @@ neither requested nor stored to since the reset fails the run, because that
 line must have been invalid.
 
 A run also fails when a core retires nothing for 20,000 cycles or a change is
-not done 20,000 cycles after its write. The 2,000-cycle change limit is left
-to the reconfiguration time tests.
+not done 20,000 cycles after its write, and a run whose outbound channels
+keep to the bounds of "Write-back budget" fails on a change that takes more
+than 2,000 cycles.
 
 Each test reports its worst change time and the worst of each kind, counted
 and broken down as in the reconfiguration tests (a refused access can sit
@@ -1182,12 +1183,14 @@ plusarg ``+snoop_trace`` prints the snoop events of every block.
 Status
 ------
 
-``make test JOBS=3`` ran once on this release, with the unit testbenches and
+``make test`` ran once on the merged design, with the unit testbenches and
 every top-level test of both builds. The unit testbenches passed (31 and 14
-cases on each build). The top-level results are below. Every check other than
-the snoop answer figure passed in every top-level test, and the eight known
-failures are listed in ``dv/tests/cases/known_failures.txt`` for their answer
-figure only.
+cases on each build). The top-level results are below; they include the
+stimulus fixes of ``fill_all_locked``, ``fill_all_locked_one_way`` and
+``dr17_commit_before_cap`` that followed that run, which were run again alone
+on both builds. Every check other than the snoop answer figure passed in
+every top-level test, and the nine known failures are listed in
+``dv/tests/cases/known_failures.txt`` for their answer figure only.
 
 .. list-table::
    :header-rows: 1
@@ -1197,13 +1200,13 @@ figure only.
      - failed
      - known failures
    * - large, every test
-     - 59
+     - 68
      - 0
-     - 8
+     - 9
    * - small, every test
-     - 59
+     - 68
      - 0
-     - 8
+     - 9
 
 .. list-table::
    :header-rows: 1
@@ -1212,31 +1215,31 @@ figure only.
      - large
      - small
    * - snoops accepted
-     - 626,811
-     - 524,120
+     - 804,162
+     - 607,624
    * - snoops measured (neither parked nor Nacked, answered before the test
        ended)
-     - 616,387
-     - 515,453
+     - 790,995
+     - 597,118
    * - parked, Nacked
-     - 7,146, 3,210
-     - 5,914, 2,683
+     - 9,039, 4,068
+     - 7,334, 3,102
    * - largest answer time, cycles (limit 12)
-     - 39 (``stress_reconfig_3``)
-     - 39 (``stress_reconfig_3``)
+     - 36 (``stress_reconfig_3``)
+     - 46 (``stress_reconfig_3``)
    * - largest among snoops whose outbound channels stayed ready
      - 9
      - 9
    * - snoops answered late
-     - 30,385
-     - 25,230
+     - 35,130
+     - 25,721
    * - tests with a snoop answered late
-     - 8
-     - 8
+     - 9
+     - 9
 
-The same eight tests answer late on both builds: ``random_stall_heavy``,
-``reconfig_time_2``, ``stress_reconfig_1`` to ``_3`` and ``stress_reset_1`` to
-``_3``. All of them hold ``m_srsp_ready`` low for long stretches, and no snoop
+The same nine tests answer late on both builds: ``random_stall_heavy``,
+``reconfig_time_2``, ``stress_reconfig_1`` to ``_3``, ``stress_reset_1`` to
+``_3`` and ``dr18_dr19_change_time_2``. All of them hold ``m_srsp_ready`` low for long stretches, and no snoop
 whose outbound channels stayed ready took more than 9 cycles. The worst snoop
 of ``stress_reconfig_3`` and of ``random_stall_heavy`` (large) was traced with
 ``+snoop_trace``. Both were plain SnpResp with no data, resolved by the
