@@ -157,8 +157,34 @@ builds.
      - 0
      - 81 min
      - 3.1 GB
+   * - hsb_fwd
+     - 6,195
+     - 674.1
+     - 40.9 %
+     - 1,091.1
+     - 15.0
+     - 1,316.8
+     - 23.4
+     - 0
+     - 0
+     - 12 min
+     - 2.8 GB
+   * - hsb_snp
+     - 9,912
+     - 1,271.0
+     - 43.4 %
+     - 822.4
+     - 17.6
+     - 1,190.1
+     - 14.4
+     - 0
+     - 0
+     - 24 min
+     - 4.0 GB
 
-hsb_cfg passes. The first hsb_fwd run stopped at pin placement, because its
-1,600 pins need a die edge of 153.6 um and a die at 40 percent utilization has
-149.1 um. hsb_fwd is therefore laid out at 30 percent. The other units have no
-finished layout, so ``make pnr`` has not passed for the block.
+hsb_cfg, hsb_fwd and hsb_snp pass. The first hsb_fwd run stopped at pin
+placement, because its 1,600 pins need a die edge of 153.6 um and a die at
+40 percent utilization has 149.1 um, so hsb_fwd is laid out at 30 percent
+(the utilization above is that of the placed cells after the flow's repairs).
+The other units have no finished layout, so ``make pnr`` has not passed for
+the block.

@@ -4,17 +4,30 @@ import subprocess
 import sys
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
+TIMEOUT = 1800
 
 
-def run(binary):
+def start(binary):
     try:
-        proc = subprocess.run(shlex.split(binary), capture_output=True, text=True, timeout=1800)
-    except (OSError, subprocess.TimeoutExpired) as error:
+        return subprocess.Popen(shlex.split(binary), stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True)
+    except OSError as error:
+        return error
+
+
+def collect(binary, proc):
+    if isinstance(proc, OSError):
+        print(f"{binary}: did not run ({proc})")
+        return 0, 1
+    try:
+        stdout, stderr = proc.communicate(timeout=TIMEOUT)
+    except subprocess.TimeoutExpired as error:
+        proc.kill()
+        proc.communicate()
         print(f"{binary}: did not run ({error})")
         return 0, 1
-    sys.stdout.write(proc.stdout)
-    sys.stderr.write(proc.stderr)
-    counts = [SUMMARY.match(line) for line in proc.stdout.splitlines()]
+    sys.stdout.write(stdout)
+    sys.stderr.write(stderr)
+    counts = [SUMMARY.match(line) for line in stdout.splitlines()]
     counts = [match for match in counts if match]
     if not counts:
         print(f"{binary}: no summary line, exit code {proc.returncode}")
@@ -27,9 +40,11 @@ def run(binary):
 
 
 def main():
+    # every testbench runs at once, and the results are printed in the order given
+    running = [(binary, start(binary)) for binary in sys.argv[1:]]
     total_passed = total_failed = 0
-    for binary in sys.argv[1:]:
-        passed, failed = run(binary)
+    for binary, proc in running:
+        passed, failed = collect(binary, proc)
         print(f"{binary}: {passed} passed, {failed} failed")
         total_passed += passed
         total_failed += failed

@@ -274,12 +274,14 @@ large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
 violation or negative slack. Units under about 40,000 cells are laid out at
 the size of the large build and larger ones at a reduced depth that keeps
 every width, lane and port count (`doc/layout.rst` gives the parameters and
-the reasons). Reset is timed from placement on. Only hsb_cfg has been laid
-out so far.
+the reasons). Reset is timed from placement on. The three units that fit one
+run at full size pass; the others have not been laid out yet.
 
 | unit | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
 | hsb_cfg, large build | 2,287 | 276.7 | 43.8 % | 867.3 / 1,240.3 | 5.7 / 22.2 | 0 | 0 |
+| hsb_fwd, large build | 6,195 | 674.1 | 40.9 % | 1,091.1 / 1,316.8 | 15.0 / 23.4 | 0 | 0 |
+| hsb_snp, large build | 9,912 | 1,271.0 | 43.4 % | 822.4 / 1,190.1 | 17.6 / 14.4 | 0 | 0 |
 
 `make netlist-reset` simulates the small build's netlist (453,270 cells from
 `make synth SYN_BUILD=small`, with simulation models of the macros written
@@ -319,9 +321,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   but drains stayed as long), and a second probe of the next group's lines
   when it becomes the head (dropped, fewer failed locks but no shorter
   drain). The large build's stress margins are small (1,846 to 1,878 cycles).
-- `make pnr` has laid out hsb_cfg only (see Layout). hsb_fwd stopped at pin
-  placement in its first run and was not run again with the lower
-  utilization, and hsb_snp, hsb_grp and hsb_sq did not finish. hsb_sb,
+- `make pnr` has laid out hsb_cfg, hsb_fwd and hsb_snp (see Place and
+  route). hsb_fwd needed a lower utilization (30 percent) for its 1,600 pins
+  after its first run stopped at pin placement. hsb_grp and hsb_sq have not
+  been laid out (16 SB entries and 16 SQ entries, 39,963 and 27,370 cells
+  after synthesis). hsb_sb,
   hsb_mshr and hsb_l1 stay above the size that one run takes at every
   reduced depth that elaborates (57,716, 77,648 and 75,101 cells), because
   their bulk read ports, outbound data queue (whose depth is a local
