@@ -312,6 +312,12 @@ reported as known and not counted.
      - loads over a coalesced SB entry and an older queued store with late
        data; requires replays on partial cover and on data pending
      - both
+   * - ``partial_queue_and_buffer``
+     - after a fence, a lone byte in the SB and an older queued store without
+       data cover parts of one load, so its search finds bytes in both and
+       the rest in the L1 (cover point ``c_partial_queue_and_buffer``, which
+       ``partial_overlap`` reaches only by timing)
+     - both
    * - ``fences``
      - store-buffering and message-passing patterns with fences on four cores
      - both
@@ -1183,12 +1189,11 @@ plusarg ``+snoop_trace`` prints the snoop events of every block.
 Status
 ------
 
-``make test`` ran once on the merged design, with the unit testbenches and
-every top-level test of both builds. The unit testbenches passed (31 and 14
-cases on each build). The top-level results are below; they include the
-stimulus fixes of ``fill_all_locked``, ``fill_all_locked_one_way`` and
-``dr17_commit_before_cap`` that followed that run, which were run again alone
-on both builds. Every check other than the snoop answer figure passed in
+``make test`` ran in a clean-clone run of ``.ci/run`` on the merged design,
+with the unit testbenches and every top-level test of both builds. The unit
+testbenches passed (31 and 14 cases on each build). The top-level results are
+below; they include ``partial_queue_and_buffer``, which was added after that
+run and run alone on both builds. Every check other than the snoop answer figure passed in
 every top-level test, and the nine known failures are listed in
 ``dv/tests/cases/known_failures.txt`` for their answer figure only.
 
@@ -1200,11 +1205,11 @@ every top-level test, and the nine known failures are listed in
      - failed
      - known failures
    * - large, every test
-     - 68
+     - 69
      - 0
      - 9
    * - small, every test
-     - 68
+     - 69
      - 0
      - 9
 
@@ -1446,8 +1451,10 @@ must move with its code.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the data of the large build's 67 top-level
-tests, which all passed.
+Measured by ``make coverage`` on the data of the large build's 78 top-level
+tests (68 passed in the clean-clone run of ``.ci/run``, nine known failures for
+their snoop answer figure ran to their end, and ``partial_queue_and_buffer``
+was run alone after it).
 
 .. list-table::
    :header-rows: 1
@@ -1468,40 +1475,40 @@ tests, which all passed.
      - 18 of 18
      - 100.0 %
    * - ``hsb_sb``
-     - 116 of 116
+     - 105 of 105
      - 100.0 %
-     - 115 of 116
+     - 113 of 114
      - 99.1 %
    * - ``hsb_grp``
      - 109 of 109
      - 100.0 %
-     - 134 of 134
+     - 138 of 138
      - 100.0 %
    * - ``hsb_l1``
-     - 198 of 198
+     - 208 of 208
      - 100.0 %
-     - 155 of 156
-     - 99.4 %
+     - 176 of 178
+     - 98.9 %
    * - ``hsb_mshr``
-     - 185 of 185
-     - 100.0 %
-     - 151 of 152
-     - 99.3 %
+     - 187 of 189
+     - 98.9 %
+     - 153 of 154
+     - 99.4 %
    * - ``hsb_snp``
      - 37 of 37
      - 100.0 %
      - 65 of 68
      - 95.6 %
    * - ``hsb_cfg``
-     - 70 of 70
+     - 79 of 79
      - 100.0 %
-     - 36 of 36
+     - 38 of 38
      - 100.0 %
    * - total
-     - 866 of 866
-     - 100.0 %
-     - 708 of 714
-     - 99.2 %
+     - 876 of 878
+     - 99.8 %
+     - 735 of 742
+     - 99.1 %
 
 ``hsb_top`` has no procedural code and so no points. The points that no test
 reached are these.
@@ -1511,11 +1518,16 @@ reached are these.
 
    * - place
      - not reached
-   * - ``hsb_mshr_wb.v`` 231
+   * - ``hsb_mshr_wb.v`` 254
      - a snoop that takes a write-back buffer before the line's data is in it
-   * - ``hsb_l1_walk.v`` 161
+   * - ``hsb_l1_walk.v`` 232
      - the walk request still held after the walk has finished, which the
        change sequence never does
+   * - ``hsb_l1_pipe.v`` 360
+     - a walk step whose victim line is already in a write-back buffer
+   * - ``hsb_mshr_obq.v`` 166 and 167
+     - two outbound entries pushed in one cycle, which earlier runs of the
+       same tests reached and this one did not
    * - ``hsb_sb.v`` 603
      - the drain timer at its saturation value of 65,535 cycles
    * - ``hsb_snp.v`` 249

@@ -346,6 +346,27 @@ std::vector<TestCase> all_tests() {
                      return config;
                    }});
 
+  // partial cover of a load by a lone buffered byte and an older queued store without data
+  tests.push_back({"partial_queue_and_buffer", 25, [] {
+                     TestConfig config = base("partial_queue_and_buffer", 25, 6000);
+                     config.setup = [](Harness& h) {
+                       uint64_t line = kPrivateBase + 9;
+                       h.checker.add_lines(Pool::Private, {line});
+                       h.checker.private_owner[line] = 0;
+                       uint64_t a = line << 6;
+                       Instr late = store(a + 4, 2, 0x11223344);
+                       late.std_delay = 25;
+                       h.cores[0].generator =
+                           loop_generator({fence(), store(a + 3, 0, 0x77), late, load(a, 3)}, 100000);
+                       h.cores[0].load_port_rate = 1.0;
+                     };
+                     config.active_cores = 0x1;
+                     config.finish = [](Harness& h) {
+                       if (h.cores[0].counters.replay[2] == 0) h.fail("no load replayed on data pending");
+                     };
+                     return config;
+                   }});
+
   // fences against store-buffer reordering
   tests.push_back({"fences", 24, [] {
                      TestConfig config = base("fences", 24, 10000);

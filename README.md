@@ -170,8 +170,8 @@ end and gave the other figures of the table.
 
 ### Mutants
 
-`make mutants` ran the 30 rows of the mutant table on every unit inside the
-clean-clone run of `.ci/run`, with eight jobs and eight rows at a time on an
+`make mutants` ran the 30 rows of the mutant table on every unit on a clean
+clone of the final RTL, with eight jobs and eight rows at a time on an
 eight-processor machine. It passed.
 
 | result | rows |
@@ -181,9 +181,9 @@ eight-processor machine. It passed.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-The unchanged tree was built in 109 s and the rows took 554 s. The longest
-rows were M23 (7.4 minutes, a rebuild of `hsb_sq` on one job), the `hsb_sb`
-unit rows (up to 5 minutes) and M11 (2.5 minutes of proof).
+The unchanged tree was built in 152 s and the rows took 737 s, while
+another build shared the machine. The longest rows were the `hsb_sb` unit
+rows (up to 6.6 minutes) and M11 (3.4 minutes of proof).
 
 ### Synthesis
 
@@ -351,6 +351,13 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   ReadUniquePrefetch for a line that is installed or that has a request open
   when it is probed, in every case that was tried, but no proof shows that
   the path is unreachable, so its RTL stays.
+- `.ci/run` has not been timed in one piece on the final tree. On a clean
+  clone on an eight-processor machine, lint, elab, test and coverage took
+  15.0 minutes (45 minutes of processor time), and `make formal` and `make
+  mutants` then ran on the same clone and passed (the mutant rows took 737 s
+  after a 152 s build, while another build shared the machine), which puts
+  the whole near the half-hour aim. It has not been timed on fewer
+  processors.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
