@@ -1,5 +1,5 @@
 module fakeram7_64x256 (
-    output reg  [255:0] rd_out,
+    output wire [255:0] rd_out,
     input  wire [  5:0] addr_in,
     input  wire         we_in,
     input  wire [255:0] wd_in,
@@ -7,26 +7,16 @@ module fakeram7_64x256 (
     input  wire         ce_in
 );
 
-  reg [255:0] mem_reg[0:63];
-  integer row;
-
-  // an unknown enable or address on a possible write corrupts every row, and
-  // rd_out is unknown after a write and on an idle cycle, because the macro
-  // does not specify it there and the wrapper must not depend on it
-  always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
-      mem_reg[addr_in] <= wd_in;
-      rd_out <= {256{1'bx}};
-    end else if (ce_in !== 1'b0 && we_in !== 1'b0) begin
-      for (row = 0; row < 64; row = row + 1) begin
-        mem_reg[row] <= {256{1'bx}};
-      end
-      rd_out <= {256{1'bx}};
-    end else if (ce_in === 1'b1) begin
-      rd_out <= mem_reg[addr_in];
-    end else begin
-      rd_out <= {256{1'bx}};
-    end
-  end
+  fakeram7_model #(
+      .WIDTH(256),
+      .DEPTH(64)
+  ) u_model (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 
 endmodule
