@@ -99,13 +99,22 @@ transfer in the first cycle after ``rst`` falls.
 
 A reset loses the block's dirty lines and its stores that were committed but
 not yet written. Because of that the L2 side must, when it sees the block
-reset, close the block's outstanding transactions itself: it answers every
-snoop that it sent to the block and that has no response as if the block had
-answered ``SnpResp`` with final state I, it ends the block's requests and
-write-backs without sending anything more for them, and after the reset it
-delivers no response or data beat that belongs to a pre-reset transaction.
-Each lost byte is then unknown until a later store writes it. The block
-leaves reset in narrow mode (see `Registers`_).
+reset, close the block's outstanding transactions itself:
+
+* It answers every snoop that it sent to the block and that has no response
+  as if the block had answered ``SnpResp`` with final state I.
+* It completes a snoop whose ``SnpRespData`` was taken but not both of its
+  data beats as if the block had answered ``SnpResp`` with final state I.
+  The beat that was already taken, if any, is discarded.
+* It ends the block's requests without sending anything more for them, and
+  completes a write-back that had its go-ahead but not its last data beat as
+  if both beats had come with ``m_wdat_cancel`` high.
+* After the reset it delivers no response or data beat that belongs to a
+  pre-reset transaction.
+
+Each lost byte, including the bytes of a snoop or write-back completed in
+this way, is then unknown until a later store writes it. The block leaves
+reset in narrow mode (see `Registers`_).
 
 Core-side ports
 ---------------
@@ -499,23 +508,33 @@ Snoop outcomes
      - parked, answered as above after the unlock
      - SnpNack at once, line kept
 
-A snoop to an unlocked line gets its response within 12 cycles of its
-acceptance while ``m_srsp_ready`` and ``m_wdat_ready`` are high, however many
-snoops are parked. A parked snoop never delays a snoop to another line. A
-SnpRespData is followed by its two data beats, and the order between the
-response and the beats is free.
+A snoop to an unlocked line is answered within 12 cycles, with the outbound
+channels ready or not, however many snoops are parked. A parked snoop never
+delays a snoop to another line. A SnpRespData is followed by its two data
+beats, and the order between the response and the beats is free.
 
 Snoop answer time
 ~~~~~~~~~~~~~~~~~
 
-A snoop is answered by its response transfer on ``m_srsp`` (``m_srsp_valid``
-and ``m_srsp_ready`` high). Its answer time runs from the cycle in which it is
-accepted (``m_snp_valid`` and ``m_snp_ready`` high) to the cycle of that
-transfer. Cycles before the transfer in which the snoop's own response or one
-of its own data beats is offered and not taken are not counted. Cycles in
-which a response, CompAck or data beat of other traffic holds a channel are
-counted. The data beats of a SnpRespData do not end the answer, and a beat
-that leaves after the response adds nothing to the answer time.
+A snoop is answered by the transfer of its response on ``m_srsp`` and, for a
+SnpRespData, of its last data beat on ``m_wdat``. Its answer time runs from
+the cycle in which it is accepted (``m_snp_valid`` and ``m_snp_ready`` high)
+to the later of those transfers, in cycles, with some cycles left out. The
+L2 side decides when it takes a transfer, so a cycle is not counted when the
+block offers a transfer that the L2 side refuses on a channel where this
+snoop still waits:
+
+* on ``m_srsp`` (``m_srsp_valid`` high, ``m_srsp_ready`` low) before the
+  snoop's response has been transferred, whatever is offered, because the
+  block sends the channel in its own order and the offered transfer is
+  either the snoop's response or queued ahead of it;
+* on ``m_wdat`` (``m_wdat_valid`` high, ``m_wdat_ready`` low) while a
+  SnpRespData snoop still has a data beat to transfer, for the same reason.
+
+Every other cycle counts, including cycles in which a CompAck, a write-back
+beat or an earlier snoop's response or beat is transferred ahead of the
+snoop. A snoop answered SnpResp or SnpNack owes no data, so a refused
+transfer on ``m_wdat`` does not stop its count.
 
 A snoop is parked or Nacked only when its line is locked at its acceptance,
 that is, when the lock is already set in the acceptance cycle or a lock
@@ -531,6 +550,11 @@ What the L2 side must guarantee
 * It serializes each line: it sends the block at most one snoop per line at a
   time, and after a grant to the block it sends no snoop for that line before
   the block's CompAck.
+* It takes snoop responses, CompAcks and outbound data beats without waiting
+  for any transfer from the block: ``m_srsp_ready`` and ``m_wdat_ready`` never
+  wait on the block's acceptance of a snoop, a response or a data grant. The
+  block, in turn, keeps every snoop answer and every grant free of such a wait
+  (see `Snoops (L2 to block)`_), so no loop between the channels can form.
 * It serves every request eventually. Requests that need an entry in one
   snoop-filter set get it in arrival order, by back-invalidating a line of
   that set; the deadlock argument under "Firmware cap" relies on this.
