@@ -58,7 +58,8 @@ module hsb_cfg #(
     input wire                    snp_ev_park,
     input wire                    snp_ev_nack,
     input wire                    mshr_err,
-    input wire                    snp_err
+    input wire                    snp_err,
+    input wire                    l1_err
 );
 
   localparam WATERMARK_BITS = $clog2(SB_ENTRIES) + 1;
@@ -257,7 +258,7 @@ module hsb_cfg #(
       if (write_ok && s_apb_paddr == `HSB_REG_DRAIN_TIMER) drain_timer_reg <= s_apb_pwdata[15:0];
       if (write_ok && s_apb_paddr == `HSB_REG_WATERMARK)
         watermark_reg <= s_apb_pwdata[WATERMARK_BITS-1:0];
-      if (mshr_err || snp_err) error_reg <= 1'b1;
+      if (mshr_err || snp_err || l1_err) error_reg <= 1'b1;
       else if (status_clear) error_reg <= 1'b0;
       seal_req_reg <= mode_write || commit_write || change_start;
     end

@@ -124,7 +124,8 @@ module hsb_l1 #(
     output wire                            l1_notice_valid,
     output wire [ `HSB_LINE_ADDR_BITS-1:0] l1_notice_line,
     output wire [$clog2(BULK_PORTS+1)-1:0] l1_ev_write,
-    output wire                            l1_ev_lock
+    output wire                            l1_ev_lock,
+    output wire                            l1_err
 );
 
   localparam LINE_BITS = `HSB_LINE_ADDR_BITS;
@@ -323,6 +324,7 @@ module hsb_l1 #(
       .l1_notice_valid              (l1_notice_valid),
       .l1_notice_line               (l1_notice_line),
       .l1_ev_lock                   (l1_ev_lock),
+      .l1_err                       (l1_err),
       .tag_read_valid               (tag_read_valid),
       .tag_read_set                 (tag_read_set),
       .tag_read_row                 (tag_read_row),

@@ -105,6 +105,7 @@ module hsb_l1_pipe #(
     output wire                           l1_notice_valid,
     output wire [          LINE_BITS-1:0] l1_notice_line,
     output reg                            l1_ev_lock,
+    output reg                            l1_err,
 
     // maintenance tag copy
     output wire                tag_read_valid,
@@ -396,9 +397,9 @@ module hsb_l1_pipe #(
   wire fill_locks = is_fill & fill_alloc & m1_fill_lock_reg;
   wire fill_reports = is_fill & m1_fill_lock_reg;
 
-  // A grant for a line that is already dirty or locked here is older than that copy, so the
-  // copy and its state stay and the grant data is dropped. A locked install then merges the
-  // copy, as a dataless grant does.
+  // No request for data is open while the line is dirty or locked here, so a data grant that
+  // finds it so raises the error. The copy and its state stay and the grant data is dropped, and
+  // a locked install merges the copy, as a dataless grant does.
   wire fill_keep = hit & (hit_dirty | hit_locked);
   wire fill_writes = is_fill & fill_alloc & ~m1_fill_dataless_reg & ~fill_keep;
   wire fill_copy = m1_fill_dataless_reg | fill_keep;
@@ -593,8 +594,10 @@ module hsb_l1_pipe #(
   always @(posedge clk) begin
     if (rst) begin
       l1_ev_lock <= 1'b0;
+      l1_err     <= 1'b0;
     end else begin
       l1_ev_lock <= update_valid & update_lock;
+      l1_err     <= is_fill & ~m1_fill_dataless_reg & fill_keep;
     end
   end
 

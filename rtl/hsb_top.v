@@ -344,6 +344,7 @@ module hsb_top #(
   wire                                      snp_ev_nack;
   wire                                      mshr_err;
   wire                                      snp_err;
+  wire                                      l1_err;
 
   // valid and ready outputs of the block, held low during reset here only
   wire                                      sq_alloc_ready;
@@ -421,7 +422,8 @@ module hsb_top #(
       .snp_ev_park    (snp_ev_park),
       .snp_ev_nack    (snp_ev_nack),
       .mshr_err       (mshr_err),
-      .snp_err        (snp_err)
+      .snp_err        (snp_err),
+      .l1_err         (l1_err)
   );
 
   hsb_sq #(
@@ -766,7 +768,8 @@ module hsb_top #(
       .l1_notice_valid              (l1_notice_valid),
       .l1_notice_line               (l1_notice_line),
       .l1_ev_write                  (l1_ev_write),
-      .l1_ev_lock                   (l1_ev_lock)
+      .l1_ev_lock                   (l1_ev_lock),
+      .l1_err                       (l1_err)
   );
 
   hsb_mshr #(

@@ -17,7 +17,8 @@ module hsb_cfg_formal #(
     input wire l1_walk_walked,
     input wire l1_walk_done,
     input wire mshr_err,
-    input wire snp_err
+    input wire snp_err,
+    input wire l1_err
 );
 
   wire s_apb_pready;
@@ -71,7 +72,8 @@ module hsb_cfg_formal #(
       .snp_ev_park   (1'b0),
       .snp_ev_nack   (1'b0),
       .mshr_err      (mshr_err),
-      .snp_err       (snp_err)
+      .snp_err       (snp_err),
+      .l1_err        (l1_err)
   );
 
   // registers that only firmware writes change
