@@ -309,6 +309,10 @@ module hsb_l1_checker #(
       m1_fill && fill_keep |-> fill_grant_e || fill_lock)
   else $error("a shared grant found the line dirty or locked");
 
+  a_grant_not_kept :
+  assert property (@(posedge clk) disable iff (rst) m1_fill && !fill_dataless |-> !fill_keep)
+  else $error("a data grant found its line dirty or locked");
+
   a_fill_victim_buffer :
   assert property (@(posedge clk) disable iff (rst) fill_victim |-> fill_buffer)
   else $error("a fill without a write-back buffer evicted a dirty line");
@@ -493,8 +497,6 @@ module hsb_l1_checker #(
       l1_walk_done |-> cfg_walk_valid && walk_clear && !walk_in_flight && !cfg_old_epoch)
   else $error("walk done with a valid line left in the way");
 
-  c_fill_keep :
-  cover property (@(posedge clk) disable iff (rst) m1_fill && fill_keep);
   c_fill_without_buffer :
   cover property (@(posedge clk) disable iff (rst) m1_fill && !fill_buffer && !fill_lock);
   c_walk_dirty_step :

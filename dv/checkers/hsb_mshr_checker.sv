@@ -441,6 +441,24 @@ module hsb_mshr_checker #(
   assert property (m_wdat_valid && obq_half |-> m_wdat_kind == `HSB_WDAT_SNOOP)
   else $error("a write-back beat between the halves of a snoop line");
 
+  // a fill installs the line of its own transaction, and no other transaction is open on it
+  logic fill_line_shared;
+  always_comb begin
+    fill_line_shared = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (i != int'(mshr_l1_fill_id) && entry_open[i] && entry_line[i*42+:42] == mshr_l1_fill_line)
+        fill_line_shared = 1'b1;
+    end
+    for (int b = 0; b < WB_BUFFERS; b++) begin
+      if (line_busy[MSHRS+b] && wb_line[b*42+:42] == mshr_l1_fill_line) fill_line_shared = 1'b1;
+    end
+  end
+
+  a_fill_own_line :
+  assert property (mshr_l1_fill_valid |-> entry_state[mshr_l1_fill_id*4+:4] == 4'd5
+      && entry_line[mshr_l1_fill_id*42+:42] == mshr_l1_fill_line && !fill_line_shared)
+  else $error("fill of line %h beside another transaction on it", mshr_l1_fill_line);
+
 endmodule
 
 bind hsb_mshr hsb_mshr_checker #(
