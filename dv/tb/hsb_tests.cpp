@@ -252,6 +252,8 @@ TestConfig nack_replay_test(const std::string& name, uint64_t seed) {
 
 }  // namespace
 
+std::vector<TestCase> fill_keep_tests();
+
 std::vector<TestCase> all_tests() {
   std::vector<TestCase> tests;
 
@@ -910,5 +912,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : reconfig_tests()) tests.push_back(test);
   for (TestCase& test : stress_tests()) tests.push_back(test);
   for (TestCase& test : mutant_tests()) tests.push_back(test);
+  for (TestCase& test : fill_keep_tests()) tests.push_back(test);
   return tests;
 }
