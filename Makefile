@@ -110,7 +110,7 @@ coverage:
 
 # proofs at small sizes, each a sby file in dv/formal with an optional task after a dash
 
-FORMAL_PROOFS := sb-rank l1 sb-size sb-epoch sb-held sb-live grp sq mshr_obq cfg l1_repl snp mshr
+FORMAL_PROOFS := sb-rank l1 sb-size sb-epoch sb-held sb-live grp sq mshr_obq cfg l1_repl snp mshr l1_keep
 FORMAL_DIR = $(abspath $(BUILD))/formal
 
 formal:
