@@ -117,6 +117,7 @@ module hsb_l1_checker #(
     input logic fill_buffer,
     input logic fill_grant_e,
     input logic fill_lock,
+    input logic l1_err,
 
     // way walk
     input logic                cfg_walk_valid,
@@ -312,6 +313,17 @@ module hsb_l1_checker #(
   a_grant_not_kept :
   assert property (@(posedge clk) disable iff (rst) m1_fill && !fill_dataless |-> !fill_keep)
   else $error("a data grant found its line dirty or locked");
+
+  a_keep_error :
+  assert property (@(posedge clk) disable iff (rst)
+      m1_fill && !fill_dataless && fill_keep |=> l1_err)
+  else $error("a data grant kept its line without the error");
+
+  a_error_from_keep :
+  assert property (@(posedge clk) disable iff (rst) l1_err |-> $past(
+      m1_fill && !fill_dataless && fill_keep
+  ))
+  else $error("l1 error without a kept data grant");
 
   a_fill_victim_buffer :
   assert property (@(posedge clk) disable iff (rst) fill_victim |-> fill_buffer)
@@ -685,6 +697,7 @@ bind hsb_l1 hsb_l1_checker #(
     .fill_buffer            (u_pipe.m1_fill_buffer_reg),
     .fill_grant_e           (u_pipe.m1_fill_state_reg),
     .fill_lock              (u_pipe.m1_fill_lock_reg),
+    .l1_err                 (l1_err),
     .cfg_walk_valid         (cfg_walk_valid),
     .cfg_walk_way           (cfg_walk_way),
     .l1_walk_done           (l1_walk_done),
