@@ -573,16 +573,15 @@ What the L2 side must guarantee
 * The block evicts clean lines (S or E) without a message, so the L2 side may
   still record the block as a holder. A snoop for such a line is answered
   SnpResp I.
-* The block may request a line that it still holds. A ReadUniquePrefetch can
-  leave for a line that a load fill installed after the sequencer's probe,
-  and the group can then lock and write that line while the prefetch is
-  outstanding. A ReadShared can follow a silent eviction. The L2 side answers
-  such a request without snooping the requesting block: a data grant for
-  ReadShared, ReadUnique and ReadUniquePrefetch, and a dataless grant for an
-  Upgrade while the block is still recorded as a holder. When the grant finds
-  the line present, the block keeps a dirty or locked copy and drops the grant
-  data, and otherwise writes the grant data in place with the granted state.
-  In both cases it sends CompAck and raises no notice.
+* The block may request a line that the L2 side still records it as
+  holding. A ReadUniquePrefetch can leave for a line held in S, an ordered
+  ReadUnique for a line that a fill installed after the failed lock, and a
+  ReadShared for a line that was evicted silently. The L2 side answers such a
+  request without snooping the requesting block: a data grant for ReadShared,
+  ReadUnique and ReadUniquePrefetch, and a dataless grant for an Upgrade while
+  the block is still recorded as a holder. A data grant that finds its line
+  present in S or E writes the grant data in place with the granted state.
+  The block sends CompAck and raises no notice.
 
 Races on one line
 ~~~~~~~~~~~~~~~~~
@@ -932,3 +931,10 @@ has no transaction waiting for it, an unexpected response opcode for the
 transaction, and a second snoop to a line whose snoop is parked) set STATUS
 bit 3 and are dropped. Violations of the core-side contract are caught only by
 the assertions of the testbench.
+
+A data grant never finds its line dirty or locked, because no line is locked
+or written while the block has a request for data open on it. Should one do
+so, the block keeps the copy and its state, drops the grant data, sends
+CompAck and sets STATUS bit 3. The inbound data channel names a transaction
+and not a line, and a grant whose id has no request waiting for data is
+dropped as above, so no behaviour of the L2 side reaches this case.
