@@ -248,12 +248,11 @@ pnr:
 	done; \
 	exit $$status
 
-# gate-level checks of the small build's netlist from make synth SYN_BUILD=small, outside ci
+# gate-level checks of the small build, outside ci
 
 NETLIST = $(SYN_WORK)/results/asap7/hsb_small/base/1_2_yosys.v
 NETLIST_DIR = $(BUILD)/netlist
 NETLIST_MACROS := $(wildcard dv/netlist/fakeram7_*.v)
-NETLIST_TEST ?= abc_pattern
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
@@ -268,17 +267,65 @@ $(NETLIST_DIR)/cells.v: $(CELL_LIBS)
 	@mkdir -p $(@D)
 	yosys -q -p "read_liberty -ignore_miss_func $(CELL_LIBS); write_verilog -noattr $@"
 
-$(NETLIST_DIR)/hsb_tb: $(NETLIST) $(NETLIST_DIR)/cells.v $(NETLIST_MACROS) dv/tb/* \
-		dv/checkers/hsb_top_checker.sv
-	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(T_small) -Mdir $(@D) -o hsb_tb \
-		--x-assign unique --x-initial unique -Wno-lint -Wno-style \
-		$(NETLIST_DIR)/cells.v $(NETLIST_MACROS) $(NETLIST) dv/checkers/hsb_top_checker.sv \
-		$(wildcard dv/tb/*.cpp)
+# one unit's netlist in place of its rtl in the small build of the top-level testbench
+NETLIST_UNITS := cfg fwd snp grp sq mshr l1 sb
+NETLIST_UNIT ?= $(NETLIST_UNITS)
+NETLIST_TIMEOUT ?= 3600
+UNIT_NETLIST = $(SYN_WORK)/results/asap7/hsb_small_$(1)/base/1_2_yosys.v
 
-netlist-test: $(NETLIST_DIR)/hsb_tb
-	rm -rf $(NETLIST_DIR)/logs
-	$(NETLIST_DIR)/hsb_tb $(NETLIST_TEST) +verilator+rand+reset+2 --jobs 1 \
-		--known dv/tests/cases/known_failures.txt --log $(NETLIST_DIR)/logs
+NETLIST_TEST_cfg := firmware_way_disable
+NETLIST_TEST_fwd := partial_queue_and_buffer
+NETLIST_TEST_snp := dr2_park_full
+NETLIST_TEST_grp := random_mixed_2
+NETLIST_TEST_sq := random_mixed_1
+NETLIST_TEST_mshr := fill_no_wb_buffer
+NETLIST_TEST_l1 := way_disable_locked
+NETLIST_TEST_sb := abc_pattern
+
+# checkers bound inside the unit or reading its internal nets
+NETLIST_SKIP_cfg := hsb_cfg_checker hsb_l1_checker
+NETLIST_SKIP_l1 := hsb_l1_checker hsb_snp_answer_checker
+netlist_skip = $(or $(NETLIST_SKIP_$(1)),hsb_$(1)_checker)
+netlist_checkers = $(filter-out $(patsubst %,dv/checkers/%.sv,$(call netlist_skip,$(1))),$(CHECKERS))
+
+# the flow's synthesis step alone, as make synth SYN_BUILD=small SYN_UNIT=<unit> runs it
+$(SYN_WORK)/results/asap7/hsb_small_%/base/1_2_yosys.v:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
+		HSB_BUILD=small HSB_UNIT=$* synth
+
+# The netlist module keeps the unit's name but has no parameters, so the
+# overrides in hsb_top only warn (PINNOTFOUND). A port that is missing or of
+# another width fails the build instead. The rtl file of every module that the
+# netlist defines is left out, with the suffix that slang adds to a submodule
+# name removed first.
+.SECONDEXPANSION:
+$(NETLIST_DIR)/%/hsb_tb: $$(call UNIT_NETLIST,$$*) $(NETLIST_DIR)/cells.v $(NETLIST_MACROS) rtl/*.v \
+		rtl/*.vh dv/tb/* $(CHECKERS)
+	@mkdir -p $(@D)
+	sed -n 's|^module \\\?\([a-z0-9_]*\).*|rtl/\1.v|p' $< > $(@D)/netlist_files.txt
+	grep -v -x -F -f $(@D)/netlist_files.txt $(RTL_F) > $(@D)/rtl.f
+	$(VERILATOR) $(VTB_FLAGS) --top-module $(TOP) $(G_small) $(T_small) -Mdir $(@D) -o hsb_tb \
+		--x-assign unique --x-initial unique -Wno-lint -Wno-style -Wwarn-PINNOTFOUND \
+		-Werror-WIDTHTRUNC -Werror-WIDTHEXPAND \
+		$(NETLIST_DIR)/cells.v $(NETLIST_MACROS) -f $(@D)/rtl.f $< $(call netlist_checkers,$*) \
+		$(wildcard dv/tb/*.cpp) > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+	! grep "%Warning-PINNOTFOUND" $(@D)/build.log | grep -v "Parameter not found"
+	grep "Walltime" $(@D)/build.log
+
+netlist-test:
+	@status=0; \
+	for unit in $(NETLIST_UNIT); do \
+		$(MAKE) --no-print-directory netlist-unit-$$unit || status=1; \
+	done; \
+	exit $$status
+
+netlist-unit-%: $(NETLIST_DIR)/%/hsb_tb
+	@test -n "$(NETLIST_TEST_$*)" || { echo "no test named for $*"; exit 1; }
+	@echo "u_$*: netlist of hsb_small_$*, test $(NETLIST_TEST_$*), checkers left out: $(call netlist_skip,$*)"
+	rm -rf $(NETLIST_DIR)/$*/logs
+	$< $(NETLIST_TEST_$*) +verilator+rand+reset+2 --jobs 1 --timeout $(NETLIST_TIMEOUT) \
+		--known dv/tests/cases/known_failures.txt --log $(NETLIST_DIR)/$*/logs
 
 # icarus starts every net and flop at X and uses the platform's cell views
 $(NETLIST_DIR)/reset_tb: $(NETLIST) $(NETLIST_MACROS) dv/netlist/hsb_reset_tb.v
