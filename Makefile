@@ -274,7 +274,7 @@ NETLIST_TIMEOUT ?= 3600
 UNIT_NETLIST = $(SYN_WORK)/results/asap7/hsb_small_$(1)/base/1_2_yosys.v
 
 NETLIST_TEST_cfg := firmware_way_disable
-NETLIST_TEST_fwd := partial_queue_and_buffer
+NETLIST_TEST_fwd := random_mixed_3
 NETLIST_TEST_snp := dr2_park_full
 NETLIST_TEST_grp := random_mixed_2
 NETLIST_TEST_sq := random_mixed_1
