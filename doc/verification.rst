@@ -1343,21 +1343,162 @@ cores.
 Gate-level checks
 -----------------
 
-The small build's netlist from ``make synth SYN_BUILD=small`` (453,270 cells)
-is simulated in two ways, outside CI. Both read the netlist that Yosys writes
-before placement, with the fakeram7 macros replaced by the behavioural models
-in ``dv/netlist``. A model has one port and no write mask, as the macro has.
+Every unit is run at gate level in the small build of the top-level
+testbench, one unit at a time. The unit's netlist from ``make synth
+SYN_BUILD=small SYN_UNIT=<unit>`` is compiled in place of its RTL, the other
+units stay RTL, and one top-level test runs on the four blocks with every
+harness check and the end-of-run TSO and final-memory checks on. The netlist
+is the one that Yosys writes before placement, synthesized with the unit's
+small-build parameters in ``syn/config.mk``.
+
+``make netlist-test`` runs every unit in turn and fails when any unit fails
+to build or to pass. ``NETLIST_UNIT`` names the units to run (``make
+netlist-test NETLIST_UNIT=sq``). A missing netlist is first synthesized with
+the synthesis step of the flow, but a netlist that exists is not rebuilt when
+the RTL changes, so it must be deleted after an RTL change. Both targets run
+outside CI.
+
+Netlist in the build
+~~~~~~~~~~~~~~~~~~~~
+
+The netlist module keeps the unit's name and ports but has no parameters.
+The parameter overrides of ``hsb_top`` therefore only warn (PINNOTFOUND),
+while a port that the netlist lacks or whose width differs stops the build.
+A netlist synthesized with other parameters than the small build is caught
+this way wherever a parameter sets a port width.
+
+Hierarchical synthesis keeps large submodules as modules of their own, and
+slang names each after the module and its instance
+(``hsb_mshr_obq$hsb_mshr.u_obq``). These modules come with the netlist, and
+the RTL file of every module that the netlist defines is left out of the
+build.
+
+Verilator does not read the UDP tables of the platform's cell views, so its
+cell models are written by Yosys from the Liberty files that mapped the
+netlist. The fakeram7 macros are replaced by the behavioural models in
+``dv/netlist``. A model has one port and no write mask, as the macro has.
 Its ``rd_out`` is unknown after a write and on a cycle without ``ce_in``,
 because the macro leaves it unspecified there, and an unknown enable or
 address on a possible write makes every row unknown.
 
-``make netlist-test`` builds the four-hart harness on the netlist and runs one
-top-level test, ``abc_pattern`` by default (``NETLIST_TEST`` names another).
-Every harness check and the end-of-run TSO and memory checks are on. The
-netlist keeps no internal names, so only the port checker ``hsb_top_checker``
-is bound, and the snoop answer figure is not collected. Verilator does not
-read the UDP tables of the platform's cell views, so its cell models are
-written by Yosys from the Liberty files that mapped the netlist.
+Checkers
+~~~~~~~~
+
+The netlist keeps internal nets only as single bits under escaped names, so
+a checker that is bound to the unit or reads nets inside it cannot be
+elaborated and is left out. The run prints the checkers that it left out.
+The port checker ``hsb_top_checker`` and the checkers of the other units
+stay. Two units lose a second checker:
+
+* ``hsb_l1_checker`` reads ``way_enable_reg`` inside ``hsb_cfg``, so it is
+  left out of the ``cfg`` run.
+* ``hsb_snp_answer_checker`` reads the lock update inside ``hsb_l1``, so it
+  is left out of the ``l1`` run, which then reports no snoop answer figure.
+
+Tests
+~~~~~
+
+Each unit has its own test, chosen for the traffic that the unit handles and
+short enough to run in minutes at gate level. One test for all units would
+either leave some unit nearly idle (``abc_pattern`` has no AMO, flush or
+reconfiguration) or take far longer in the large netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - test
+     - reason
+   * - ``hsb_cfg``
+     - ``firmware_way_disable``
+     - eight modulus changes, three way disables and three way enables
+       written over APB, each with its drain and walk
+   * - ``hsb_fwd``
+     - ``random_mixed_3``
+     - loads on the queue and buffer with flushes and AMOs, six of the seven
+       replay reasons
+   * - ``hsb_snp``
+     - ``dr2_park_full``
+     - a full parking buffer, parked and replayed snoops, about 1,800 snoops
+   * - ``hsb_grp``
+     - ``random_mixed_2``
+     - groups, ownership prefetches, fences and AMOs on four harts
+   * - ``hsb_sq``
+     - ``random_mixed_1``
+     - about 850 flushes, some in the same cycle as a commit, with fences
+       and AMOs
+   * - ``hsb_mshr``
+     - ``fill_no_wb_buffer``
+     - load misses, victims with every write-back buffer busy, held
+       go-aheads
+   * - ``hsb_l1``
+     - ``way_disable_locked``
+     - a way disabled while a group holds a lock in it, the walk and its
+       revisits, locks and snoops
+   * - ``hsb_sb``
+     - ``abc_pattern``
+     - merging into an older entry and the atomic group of the entries
+       between
+
+Results
+~~~~~~~
+
+Cells are those of the unit's netlist, macros included. Conversion is the
+time that Verilator took to read and convert the design (elaboration and
+conversion in its own report), and the C++ build of the model and the
+testbench follows it. Run time is wall-clock for the test alone. Every
+figure was measured by ``make netlist-test NETLIST_UNIT=<unit>`` on a machine
+shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - conversion
+     - C++ build
+     - test cycles
+     - run time
+     - result
+   * - ``hsb_cfg``
+     - 1,895
+     - 16 s
+     - 192 s
+     - 8,509
+     - 7 s
+     - pass
+   * - ``hsb_fwd``
+     - 1,980
+     - 23 s
+     - 222 s
+     - 13,060
+     - 10 s
+     - pass
+   * - ``hsb_snp``
+     - 5,048
+     - 23 s
+     - 216 s
+     - 13,739
+     - 7 s
+     - pass
+   * - ``hsb_grp``
+     - 25,201
+     - 53 s
+     - 235 s
+     - 13,016
+     - 10 s
+     - pass
+   * - ``hsb_sq``
+     - 34,596
+     - 85 s
+     - 257 s
+     - 12,783
+     - 5 s
+     - pass
+
+Every test that passed wrote the same log at gate level as on the RTL of the
+small build with the same seed, with the same notes, cover counts and core
+counters, so the netlists ran cycle for cycle like their RTL.
 
 ``make netlist-reset`` runs the netlist in Icarus Verilog with the platform's
 RVT cell views and ``empty.v``. Every net and flop starts at X and nothing is
