@@ -1495,6 +1495,13 @@ shared with other builds.
      - 12,783
      - 5 s
      - pass
+   * - ``hsb_mshr``
+     - 121,142
+     - 511 s
+     - 508 s
+     - 11,348
+     - 13 s
+     - pass
 
 Every test that passed wrote the same log at gate level as on the RTL of the
 small build with the same seed, with the same notes, cover counts and core
