@@ -1355,8 +1355,10 @@ small-build parameters in ``syn/config.mk``.
 to build or to pass. ``NETLIST_UNIT`` names the units to run (``make
 netlist-test NETLIST_UNIT=sq``). A missing netlist is first synthesized with
 the synthesis step of the flow, but a netlist that exists is not rebuilt when
-the RTL changes, so it must be deleted after an RTL change. Both targets run
-outside CI.
+the RTL changes, so it must be deleted after an RTL change. The target runs
+outside CI. Flops and nets start at random values
+(``+verilator+rand+reset+2``), so the test also depends on the reset of the
+netlist.
 
 Netlist in the build
 ~~~~~~~~~~~~~~~~~~~~
@@ -1398,10 +1400,11 @@ stay. Two units lose a second checker:
 Tests
 ~~~~~
 
-Each unit has its own test, chosen for the traffic that the unit handles and
-short enough to run in minutes at gate level. One test for all units would
-either leave some unit nearly idle (``abc_pattern`` has no AMO, flush or
-reconfiguration) or take far longer in the large netlists.
+Each unit has its own test, chosen for the traffic that the unit handles.
+One test for all units would leave some unit nearly idle, because the
+directed tests aim at one unit (``abc_pattern`` has no AMO, flush or
+reconfiguration) and the random mixes make no reconfiguration. Every test
+below runs in seconds at gate level.
 
 .. list-table::
    :header-rows: 1
@@ -1443,7 +1446,8 @@ reconfiguration) or take far longer in the large netlists.
 Results
 ~~~~~~~
 
-Cells are those of the unit's netlist, macros included. Conversion is the
+Cells are those of the unit's netlist as the synthesis report counts them,
+macros included. Conversion is the
 time that Verilator took to read and convert the design (elaboration and
 conversion in its own report), and the C++ build of the model and the
 testbench follows it. Run time is wall-clock for the test alone. Every
@@ -1502,14 +1506,25 @@ shared with other builds.
      - 11,348
      - 13 s
      - pass
+   * - ``hsb_l1``
+     - 80,032
+     - 292 s
+     - 460 s
+     - 3,605
+     - 4 s
+     - pass
 
 Every test that passed wrote the same log at gate level as on the RTL of the
 small build with the same seed, with the same notes, cover counts and core
 counters, so the netlists ran cycle for cycle like their RTL.
 
-``make netlist-reset`` runs the netlist in Icarus Verilog with the platform's
-RVT cell views and ``empty.v``. Every net and flop starts at X and nothing is
-initialized. ``rst`` is held for five cycles with every valid input low,
+Reset from X
+~~~~~~~~~~~~
+
+``make netlist-reset`` takes the netlist of the whole small build from
+``make synth SYN_BUILD=small`` (453,270 cells) and runs it in Icarus Verilog
+with the platform's RVT cell views and ``empty.v``. Every net and flop starts
+at X and nothing is initialized. ``rst`` is held for five cycles with every valid input low,
 every ready input high and every address and data input left unknown. The
 test then checks that every control output is known after the last reset
 edge, just after ``rst`` falls and after each of the next 200 edges:
@@ -1532,13 +1547,10 @@ edge, just after ``rst`` falls and after each of the next 200 edges:
      - pass
      - 8 min 49 s
      - 4.8 GB (Icarus compile)
-   * - ``make netlist-test``
-     - no result
-     - more than 75 min
-     - 4.4 GB (Verilator)
 
-Verilator was still converting the netlist after 75 minutes, before any C++
-was compiled, so the netlist has not run a top-level test. The reset test was
+Verilator was still converting this whole netlist after 75 minutes, before
+any C++ was compiled, which is why the top-level test runs one unit's netlist
+at a time. The reset test was
 also run on the RTL of the small build in Icarus, where it passes, and with
 ``rst`` never asserted, where it fails with unknown control outputs, so the
 check does detect X.
