@@ -270,7 +270,6 @@ $(NETLIST_DIR)/cells.v: $(CELL_LIBS)
 # one unit's netlist in place of its rtl in the small build of the top-level testbench
 NETLIST_UNITS := cfg fwd snp grp sq mshr l1 sb
 NETLIST_UNIT ?= $(NETLIST_UNITS)
-NETLIST_TIMEOUT ?= 3600
 UNIT_NETLIST = $(SYN_WORK)/results/asap7/hsb_small_$(1)/base/1_2_yosys.v
 
 NETLIST_TEST_cfg := firmware_way_disable
@@ -294,42 +293,13 @@ $(SYN_WORK)/results/asap7/hsb_small_%/base/1_2_yosys.v:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
 		HSB_BUILD=small HSB_UNIT=$* synth
 
-# A unit too large for one conversion runs in parts. A submodule part takes
-# the first instance's copy of the submodule from the unit's netlist, renamed
-# to the rtl module, for every instance. The top part takes the unit's own
-# module with its instances mapped back to the rtl submodules.
-NETLIST_FROM_sb_top := sb
-NETLIST_FROM_sb_line := sb
-NETLIST_FROM_sb_read := sb
-NETLIST_FROM_sb_search := sb
-NETLIST_PICK_sb_top = chtype -set hsb_sb_line t:hsb_sb_line$$*; chtype -set hsb_sb_read t:hsb_sb_read$$*; \
-	chtype -set hsb_sb_search t:hsb_sb_search$$*; setparam -set SB_ENTRIES 16 t:hsb_sb_read t:hsb_sb_search; \
-	setparam -set LOAD_PORTS 1 t:hsb_sb_search; select hsb_sb
-NETLIST_PICK_sb_line = hierarchy -top hsb_sb_line$$hsb_sb.g_entry[0].u_line; rename -top hsb_sb_line
-NETLIST_PICK_sb_read = hierarchy -top hsb_sb_read$$hsb_sb.g_read[0].u_read; rename -top hsb_sb_read
-NETLIST_PICK_sb_search = hierarchy -top hsb_sb_search$$hsb_sb.u_search; rename -top hsb_sb_search
-NETLIST_TEST_sb_top := abc_pattern
-NETLIST_TEST_sb_line := abc_pattern
-NETLIST_TEST_sb_read := abc_pattern
-NETLIST_TEST_sb_search := partial_queue_and_buffer
-NETLIST_SKIP_sb_top := hsb_sb_checker
-NETLIST_SKIP_sb_line := none
-NETLIST_SKIP_sb_read := none
-NETLIST_SKIP_sb_search := none
-netlist_from = $(or $(NETLIST_FROM_$(1)),$(1))
-
-.SECONDEXPANSION:
-$(NETLIST_DIR)/%/gates.v: $$(call UNIT_NETLIST,$$(call netlist_from,$$*)) $(CELL_LIBS)
-	@mkdir -p $(@D)
-	$(if $(NETLIST_PICK_$*),yosys -q -p 'read_liberty -lib $(CELL_LIBS); read_verilog $<; \
-		$(NETLIST_PICK_$*); write_verilog -noattr -selected $@',ln -sf $< $@)
-
 # The netlist module keeps the unit's name but has no parameters, so the
 # overrides in hsb_top only warn (PINNOTFOUND). A port that is missing or of
 # another width fails the build instead. The rtl file of every module that the
 # netlist defines is left out, with the suffix that slang adds to a submodule
 # name removed first.
-$(NETLIST_DIR)/%/Vhsb_top.mk: $(NETLIST_DIR)/%/gates.v $(NETLIST_DIR)/cells.v $(NETLIST_MACROS) rtl/*.v \
+.SECONDEXPANSION:
+$(NETLIST_DIR)/%/Vhsb_top.mk: $$(call UNIT_NETLIST,$$*) $(NETLIST_DIR)/cells.v $(NETLIST_MACROS) rtl/*.v \
 		rtl/*.vh dv/tb/* $(CHECKERS)
 	sed -n 's|^module \\\?\([a-z0-9_]*\).*|rtl/\1.v|p' $< > $(@D)/netlist_files.txt
 	grep -v -x -F -f $(@D)/netlist_files.txt $(RTL_F) > $(@D)/rtl.f
@@ -341,7 +311,7 @@ $(NETLIST_DIR)/%/Vhsb_top.mk: $(NETLIST_DIR)/%/gates.v $(NETLIST_DIR)/cells.v $(
 	! grep "%Warning-PINNOTFOUND" $(@D)/convert.log | grep -v "Parameter not found"
 	grep "Walltime" $(@D)/convert.log
 
-.PRECIOUS: $(NETLIST_DIR)/%/gates.v $(NETLIST_DIR)/%/Vhsb_top.mk
+.PRECIOUS: $(NETLIST_DIR)/%/Vhsb_top.mk
 
 # the c++ build is a target of its own, so that one unit can compile while the
 # next one converts
@@ -357,9 +327,9 @@ netlist-test:
 
 netlist-unit-%: $(NETLIST_DIR)/%/hsb_tb
 	@test -n "$(NETLIST_TEST_$*)" || { echo "no test named for $*"; exit 1; }
-	@echo "$*: gates from the netlist of hsb_small_$(call netlist_from,$*), test $(NETLIST_TEST_$*), checkers left out: $(call netlist_skip,$*)"
+	@echo "u_$*: netlist of hsb_small_$*, test $(NETLIST_TEST_$*), checkers left out: $(call netlist_skip,$*)"
 	rm -rf $(NETLIST_DIR)/$*/logs
-	$< $(NETLIST_TEST_$*) +verilator+rand+reset+2 --jobs 1 --timeout $(NETLIST_TIMEOUT) \
+	$< $(NETLIST_TEST_$*) +verilator+rand+reset+2 --jobs 1 \
 		--known dv/tests/cases/known_failures.txt --log $(NETLIST_DIR)/$*/logs
 
 # icarus starts every net and flop at X and uses the platform's cell views

@@ -1358,7 +1358,9 @@ the synthesis step of the flow, but a netlist that exists is not rebuilt when
 the RTL changes, so it must be deleted after an RTL change. The target runs
 outside CI. Flops and nets start at random values
 (``+verilator+rand+reset+2``), so the test also depends on the reset of the
-netlist.
+netlist. Verilator has two states, so an unknown value is not propagated
+through the gates, and the reset from X is checked separately (see Reset
+from X below).
 
 Netlist in the build
 ~~~~~~~~~~~~~~~~~~~~
