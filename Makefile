@@ -319,11 +319,11 @@ $(NETLIST_DIR)/%/hsb_tb: $(NETLIST_DIR)/%/Vhsb_top.mk
 	$(MAKE) -C $(@D) -f Vhsb_top.mk -j $(JOBS) > $(@D)/compile.log 2>&1 || { tail -30 $(@D)/compile.log; exit 1; }
 
 netlist-test:
-	@status=0; \
+	@failed=""; \
 	for unit in $(NETLIST_UNIT); do \
-		$(MAKE) --no-print-directory netlist-unit-$$unit || status=1; \
+		$(MAKE) --no-print-directory netlist-unit-$$unit || failed="$$failed $$unit"; \
 	done; \
-	exit $$status
+	test -z "$$failed" || { echo "netlist-test failed:$$failed"; exit 1; }
 
 netlist-unit-%: $(NETLIST_DIR)/%/hsb_tb
 	@test -n "$(NETLIST_TEST_$*)" || { echo "no test named for $*"; exit 1; }
