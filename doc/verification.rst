@@ -1515,10 +1515,23 @@ shared with other builds.
      - 3,605
      - 4 s
      - pass
+   * - ``hsb_sb``
+     - 186,190
+     - 1,316 s
+     - 275 s
+     - 10,555
+     - 6 s
+     - pass
 
-Every test that passed wrote the same log at gate level as on the RTL of the
-small build with the same seed, with the same notes, cover counts and core
-counters, so the netlists ran cycle for cycle like their RTL.
+Every test wrote the same log at gate level as on the RTL of the small build
+with the same seed, with the same notes, cover counts and core counters, so
+the netlists ran cycle for cycle like their RTL. With every build in place,
+``make netlist-test`` ran all eight units in 31 s and passed.
+
+Conversion time grows faster than the cell count, and the conversion of
+hsb_sb (22 minutes, 4.7 GB) is the longest step. The hsb_l1 and hsb_sb
+builds took the testbench objects from ccache (``OBJCACHE=ccache``), so their
+C++ build is mostly the model.
 
 Reset from X
 ~~~~~~~~~~~~
