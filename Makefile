@@ -288,7 +288,7 @@ netlist_skip = $(or $(NETLIST_SKIP_$(1)),hsb_$(1)_checker)
 netlist_checkers = $(filter-out $(patsubst %,dv/checkers/%.sv,$(call netlist_skip,$(1))),$(CHECKERS))
 
 # the flow's synthesis step alone, as make synth SYN_BUILD=small SYN_UNIT=<unit> runs it
-$(SYN_WORK)/results/asap7/hsb_small_%/base/1_2_yosys.v:
+$(SYN_WORK)/results/asap7/hsb_small_%/base/1_2_yosys.v: rtl/*.v rtl/*.vh syn/config.mk
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
 		HSB_BUILD=small HSB_UNIT=$* synth

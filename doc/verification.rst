@@ -1353,10 +1353,10 @@ small-build parameters in ``syn/config.mk``.
 
 ``make netlist-test`` runs every unit in turn and fails when any unit fails
 to build or to pass. ``NETLIST_UNIT`` names the units to run (``make
-netlist-test NETLIST_UNIT=sq``). A missing netlist is first synthesized with
-the synthesis step of the flow, but a netlist that exists is not rebuilt when
-the RTL changes, so it must be deleted after an RTL change. The target runs
-outside CI. Flops and nets start at random values
+netlist-test NETLIST_UNIT=sq``). A netlist that is missing or older than the
+RTL or ``syn/config.mk`` is first synthesized with the synthesis step of the
+flow, so a change to any RTL file synthesizes and converts every unit again.
+The target runs outside CI. Flops and nets start at random values
 (``+verilator+rand+reset+2``), so the test also depends on the reset of the
 netlist. Verilator has two states, so an unknown value is not propagated
 through the gates, and the reset from X is checked separately (see Reset
