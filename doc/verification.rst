@@ -1357,9 +1357,9 @@ netlist-test NETLIST_UNIT=sq``). A netlist that is missing or older than the
 RTL or ``syn/config.mk`` is first synthesized with the synthesis step of the
 flow, so a change to any RTL file synthesizes and converts every unit again.
 The target runs outside CI. Flops and nets start at random values
-(``+verilator+rand+reset+2``), so the test also depends on the reset of the
-netlist. Verilator has two states, so an unknown value is not propagated
-through the gates, and the reset from X is checked separately (see Reset
+(``+verilator+rand+reset+2``), and the test passes only if the reset of the
+netlist clears them. Verilator has two states and does not propagate unknown
+values through the gates. The reset from X is checked separately (see Reset
 from X below).
 
 Netlist in the build
@@ -1368,8 +1368,8 @@ Netlist in the build
 The netlist module keeps the unit's name and ports but has no parameters.
 The parameter overrides of ``hsb_top`` therefore only warn (PINNOTFOUND),
 while a port that the netlist lacks or whose width differs stops the build.
-A netlist synthesized with other parameters than the small build is caught
-this way wherever a parameter sets a port width.
+A netlist synthesized with parameters other than those of the small build is
+caught this way wherever a parameter sets a port width.
 
 Hierarchical synthesis keeps large submodules as modules of their own, and
 slang names each after the module and its instance
@@ -1449,11 +1449,11 @@ Results
 ~~~~~~~
 
 Cells are those of the unit's netlist as the synthesis report counts them,
-macros included. Conversion is the
-time that Verilator took to read and convert the design (elaboration and
-conversion in its own report), and the C++ build of the model and the
-testbench follows it. Run time is wall-clock for the test alone. Every
-figure was measured by ``make netlist-test NETLIST_UNIT=<unit>`` on a machine
+macros included. Conversion is the time that Verilator took to read and
+convert the design (elaboration and conversion in the report that it writes
+to ``convert.log``), and the C++ build of the model and the testbench follows
+it. Run time is wall-clock for the test alone. Every figure comes from the
+build and test steps of ``make netlist-test NETLIST_UNIT=<unit>`` on a machine
 shared with other builds.
 
 .. list-table::
@@ -1565,10 +1565,9 @@ edge, just after ``rst`` falls and after each of the next 200 edges:
 
 Verilator was still converting this whole netlist after 75 minutes, before
 any C++ was compiled, which is why the top-level test runs one unit's netlist
-at a time. The reset test was
-also run on the RTL of the small build in Icarus, where it passes, and with
-``rst`` never asserted, where it fails with unknown control outputs, so the
-check does detect X.
+at a time. The reset test was also run on the RTL of the small build in
+Icarus, where it passes, and with ``rst`` never asserted, where it fails with
+unknown control outputs, so the check does detect X.
 
 Coverage
 --------
