@@ -301,6 +301,7 @@ $(SYN_WORK)/results/asap7/hsb_small_%/base/1_2_yosys.v: rtl/*.v rtl/*.vh syn/con
 .SECONDEXPANSION:
 $(NETLIST_DIR)/%/Vhsb_top.mk: $$(call UNIT_NETLIST,$$*) $(NETLIST_DIR)/cells.v $(NETLIST_MACROS) rtl/*.v \
 		rtl/*.vh dv/tb/* $(CHECKERS)
+	@mkdir -p $(@D)
 	sed -n 's|^module \\\?\([a-z0-9_]*\).*|rtl/\1.v|p' $< > $(@D)/netlist_files.txt
 	grep -v -x -F -f $(@D)/netlist_files.txt $(RTL_F) > $(@D)/rtl.f
 	$(VERILATOR) $(filter-out --build,$(VTB_FLAGS)) --top-module $(TOP) $(G_small) $(T_small) -Mdir $(@D) \
