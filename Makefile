@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test coverage formal mutants model synth pnr netlist-test netlist-reset clean
+.PHONY: all lint elab test coverage formal mutants model synth pnr pnr-report netlist-test netlist-reset clean
 
 all: lint elab test
 
@@ -229,14 +229,17 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	$(PYTHON) syn/report.py $(SYN_REPORTS)/hsb_summary.txt
 
-# layout of one unit at a time, outside ci
+# layout of one run at a time, outside ci
 
-PNR_UNITS := cfg fwd snp grp mshr sq sb l1
+# every run, smallest first
+PNR_UNITS := mshr_arb cfg l1_guard fwd sb_line l1_repl snp mshr_alloc l1_tags l1_walk l1_pipe \
+	mshr_ret mshr_wb sq l1_state l1_data sb_read grp mshr_entries sb_forward mshr_obq sb_search sb
 PNR_UNIT ?= $(PNR_UNITS)
+PNR_NAMES = $(addprefix hsb_pnr_,$(PNR_UNIT))
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(SYN_WORK) HSB_BUILD=pnr NUM_CORES=$(JOBS)
 
-# a unit whose flow fails is still reported, and the next unit still runs
+# a run whose flow fails is still reported, and the next run still starts
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	@status=0; \
@@ -244,9 +247,12 @@ pnr:
 		$(PNR_FLOW) HSB_UNIT=$$unit finish && \
 		$(PNR_FLOW) HSB_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/layout.tcl \
 			RUN_LOG_NAME_STEM=7_hsb_layout || status=1; \
-		$(PYTHON) syn/pnr_report.py $(SYN_WORK) hsb_pnr_$$unit || status=1; \
 	done; \
+	$(PYTHON) syn/pnr_report.py $(SYN_WORK) $(PNR_NAMES) || status=1; \
 	exit $$status
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(SYN_WORK) $(PNR_NAMES)
 
 # gate-level checks of the small build's netlist from make synth SYN_BUILD=small, outside ci
 

@@ -32,16 +32,36 @@ export VERILOG_INCLUDE_DIRS = $(HSB_ROOT)/rtl
 export VERILOG_DEFINES = -D HSB_ASAP7_MACROS
 export SDC_FILE = $(HSB_ROOT)/syn/constraints.sdc
 
-# layout runs: full size below about 40,000 cells, otherwise reduced depths
+# layout runs: full size up to about 50,000 cells, otherwise reduced depths
 # that keep every width, lane and port count of the large build
 HSB_PNR_cfg =
 HSB_PNR_fwd =
 HSB_PNR_snp =
 HSB_PNR_grp = SB_ENTRIES 16
-HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 2
 HSB_PNR_sq = SQ_ENTRIES 16
 HSB_PNR_sb = SB_ENTRIES 4 GROUP_LINES 2
-HSB_PNR_l1 = L1_SETS 64
+HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 2
+
+# submodules of hsb_sb, hsb_l1 and hsb_mshr alone, with the parameters that
+# their parent passes in the large build
+HSB_PNR_sb_line =
+HSB_PNR_sb_read =
+HSB_PNR_sb_forward =
+HSB_PNR_sb_search = SB_ENTRIES 16
+HSB_PNR_l1_pipe =
+HSB_PNR_l1_walk =
+HSB_PNR_l1_state =
+HSB_PNR_l1_repl =
+HSB_PNR_l1_guard =
+HSB_PNR_l1_data =
+HSB_PNR_l1_tags =
+HSB_PNR_mshr_entries =
+HSB_PNR_mshr_alloc =
+HSB_PNR_mshr_wb =
+HSB_PNR_mshr_ret =
+HSB_PNR_mshr_obq =
+# the request arbiter is the widest of the three in hsb_mshr
+HSB_PNR_mshr_arb = COUNT 24 INDEX_BITS 5
 
 ifeq ($(HSB_BUILD),small)
 export VERILOG_TOP_PARAMS = $(HSB_SMALL_$(HSB_PART))
@@ -76,11 +96,25 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # layout
 export CORE_UTILIZATION = 40
-# hsb_fwd has 1,600 pins on about 3,700 cells, and at 40 percent its die edge
-# holds only 1,492 pin positions, so its die is sized for the pins
-ifeq ($(HSB_BUILD)$(HSB_UNIT),pnrfwd)
-export CORE_UTILIZATION = 30
+
+# runs whose pins do not fit the edge of a die at 40 percent. A pin takes two
+# tracks (0.096 um) of the edge, and these dies keep a quarter of their edge
+# spare, so the cells fill only a few percent of the larger runs.
+HSB_UTIL_fwd = 30
+HSB_UTIL_l1_state = 25
+HSB_UTIL_l1_walk = 6
+HSB_UTIL_mshr_entries = 6
+HSB_UTIL_sb_search = 4.8
+HSB_UTIL_l1_pipe = 3.8
+HSB_UTIL_mshr_ret = 2
+HSB_UTIL_sb_read = 1.3
+HSB_UTIL_sb_forward = 1.2
+ifeq ($(HSB_BUILD),pnr)
+ifneq ($(HSB_UTIL_$(HSB_PART)),)
+export CORE_UTILIZATION = $(HSB_UTIL_$(HSB_PART))
 endif
+endif
+
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

@@ -4,7 +4,13 @@ set input_min 50
 set output_max 500
 set output_min 0
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# a combinational submodule laid out alone has no clk port, so its port
+# delays refer to a virtual clock of the same period
+if { [llength [get_ports -quiet clk]] > 0 } {
+  create_clock -name clk -period $clock_period [get_ports clk]
+} else {
+  create_clock -name clk -period $clock_period
+}
 
 set inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $inputs

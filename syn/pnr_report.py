@@ -6,6 +6,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+SLACKS = [(check, corner) for corner in CORNERS for check in CHECKS]
 
 NUMBER = r"(-?\d+(?:\.\d+)?)"
 SLACK = re.compile(r"slack (setup|hold) (\w+) " + NUMBER + r"$")
@@ -21,9 +22,13 @@ METRICS = {
     "drc": ("5_2_route", "detailedroute__route__drc_errors"),
 }
 
+HEADER = (f"{'run':24} {'cells':>7} {'area um2':>10} {'util %':>6} "
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
+          f"{'DRC':>5} {'unrouted':>8} {'min':>5} {'GB':>5}  result")
 
-def fail(message):
-    sys.exit(f"error: {message}")
+
+class Missing(Exception):
+    pass
 
 
 def read_metric(logs, stage, key):
@@ -31,10 +36,32 @@ def read_metric(logs, stage, key):
     try:
         metrics = json.loads(path.read_text())
     except (OSError, ValueError) as error:
-        fail(f"{path}: {error}")
+        raise Missing(f"{path.name}: {error.__class__.__name__}")
     if key not in metrics:
-        fail(f"{path} lacks {key}")
+        raise Missing(f"{path.name} lacks {key}")
     return metrics[key]
+
+
+def read_summary(path):
+    try:
+        lines = path.read_text().splitlines()
+    except OSError:
+        raise Missing(f"no {path.name}")
+    slack = {}
+    unrouted = None
+    for number, line in enumerate(lines, 1):
+        if match := SLACK.match(line):
+            slack[match[1], match[2]] = float(match[3])
+        elif match := UNROUTED.match(line):
+            unrouted = int(match[1])
+        else:
+            raise Missing(f"{path.name} line {number} not understood: {line!r}")
+    absent = [f"{check} {corner}" for check, corner in SLACKS if (check, corner) not in slack]
+    if unrouted is None:
+        absent.append("unrouted count")
+    if absent:
+        raise Missing(f"{path.name} lacks " + ", ".join(absent))
+    return slack, unrouted
 
 
 def seconds(text):
@@ -44,37 +71,7 @@ def seconds(text):
     return total
 
 
-def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: pnr_report.py WORK_HOME DESIGN_NICKNAME")
-    work = Path(sys.argv[1])
-    name = sys.argv[2]
-    logs = work / "logs" / "asap7" / name / "base"
-    reports = work / "reports" / "asap7" / name / "base"
-
-    summary_path = reports / "hsb_layout.txt"
-    try:
-        lines = summary_path.read_text().splitlines()
-    except OSError as error:
-        fail(error)
-    slack = {}
-    unrouted = None
-    for number, line in enumerate(lines, 1):
-        if match := SLACK.match(line):
-            slack[match[1], match[2]] = float(match[3])
-        elif match := UNROUTED.match(line):
-            unrouted = int(match[1])
-        else:
-            fail(f"{summary_path} line {number} not understood: {line!r}")
-    missing = [f"{check} {corner}" for check in CHECKS for corner in CORNERS
-               if (check, corner) not in slack]
-    if missing or unrouted is None:
-        fail(f"{summary_path} lacks " + (", ".join(missing) or "the unrouted count"))
-
-    figures = {label: read_metric(logs, stage, key) for label, (stage, key) in METRICS.items()}
-    if not (reports / "5_route_drc.rpt").exists():
-        fail(f"{reports / '5_route_drc.rpt'} is missing")
-
+def stage_times(logs):
     run_time = 0.0
     peak = 0
     for log in sorted(logs.glob("*.log")):
@@ -83,27 +80,50 @@ def main():
                 run_time += seconds(match[1])
                 peak = max(peak, int(match[2]))
     if run_time == 0:
-        fail(f"no stage times in {logs}")
+        raise Missing("no stage times")
+    return run_time, peak
 
-    print(f"{name}")
-    print(f"  cells        {figures['cells']:,}")
-    print(f"  area         {figures['area']:,.1f} um2")
-    print(f"  utilization  {100 * figures['utilization']:.1f} %")
-    for corner in CORNERS:
-        print(f"  slack {corner}     setup {slack['setup', corner]:.1f} ps, "
-              f"hold {slack['hold', corner]:.1f} ps")
-    print(f"  router DRC   {figures['drc']}")
-    print(f"  unrouted     {unrouted}")
-    print(f"  run time     {run_time / 60:.1f} min, peak memory {peak / 1024 / 1024:.2f} GB")
 
-    violations = [f"{check} {corner}" for (check, corner), value in slack.items() if value < 0]
+def report(work, name):
+    logs = work / "logs" / "asap7" / name / "base"
+    reports = work / "reports" / "asap7" / name / "base"
+
+    slack, unrouted = read_summary(reports / "hsb_layout.txt")
+    figures = {label: read_metric(logs, stage, key) for label, (stage, key) in METRICS.items()}
+    if not (reports / "5_route_drc.rpt").exists():
+        raise Missing("no 5_route_drc.rpt")
+    run_time, peak = stage_times(logs)
+
+    violations = [f"{check} {corner}" for check, corner in SLACKS if slack[check, corner] < 0]
     if figures["drc"] != 0:
         violations.append("router DRC")
     if unrouted != 0:
         violations.append("unrouted nets")
-    if violations:
-        fail(f"{name} fails: " + ", ".join(violations))
-    print("  pass")
+
+    slacks = " ".join(f"{slack[key]:>{9 if key[0] == 'setup' else 8}.1f}" for key in SLACKS)
+    result = "fail: " + ", ".join(violations) if violations else "pass"
+    print(f"{name:24} {figures['cells']:>7,} {figures['area']:>10,.1f} "
+          f"{100 * figures['utilization']:>6.1f} {slacks} {figures['drc']:>5} {unrouted:>8} "
+          f"{run_time / 60:>5.0f} {peak / 1024 / 1024:>5.1f}  {result}")
+    return not violations
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py WORK_HOME DESIGN_NICKNAME...")
+    work = Path(sys.argv[1])
+
+    print(HEADER)
+    passed = 0
+    for name in sys.argv[2:]:
+        try:
+            passed += report(work, name)
+        except Missing as reason:
+            print(f"{name:24} error: {reason}")
+    failed = len(sys.argv) - 2 - passed
+    print(f"{passed} of {passed + failed} runs pass")
+    if failed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
