@@ -1,108 +1,236 @@
 Layout
 ======
 
-The block is laid out unit by unit with the OpenROAD flow for ASAP7 at
-400 MHz. ``make pnr`` takes every unit in turn through synthesis, floorplan,
-placement, clock tree synthesis, routing and finishing, and
-``make pnr PNR_UNIT=cfg`` takes one unit. The runs use the same
-``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``, with
-``HSB_BUILD=pnr``, and the flow's work area is ``build/flow``. Only one layout
-runs at a time, because a run of 60,000 cells needs about 18 GB.
+The block is laid out with the OpenROAD flow for ASAP7 at 400 MHz, one run
+at a time. A run takes one unit, or one submodule of a unit, through
+synthesis, floorplan, placement, clock tree synthesis, routing and finishing.
+``make pnr`` takes every run in turn, smallest first, and
+``make pnr PNR_UNIT=sb_line`` takes one. ``make pnr-report`` prints the
+results of the runs that have finished without starting any. The runs use
+the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``,
+with ``HSB_BUILD=pnr``, and the flow's work area is ``build/flow``. Only one
+layout runs at a time, because a run of 60,000 cells needs about 18 GB.
 
 Runs
 ----
 
 The large build synthesizes to about 850,000 cells, far more than one run
-can place and route. A unit that stays under about 40,000 cells is laid out
-at the size of the large build. A larger unit is laid out at a reduced depth
-that keeps every width, lane and port count of the large build, so the
-datapaths, the load ports and the commit lanes are those of the product. Only
-the number of entries, and with it the depth of the select and search trees,
-is smaller. The cell counts below were taken from the flow's synthesis with
-the parameters shown.
+can place and route. A unit or submodule of up to about 50,000 cells is laid
+out at the size of the large build. A larger one is laid out at a reduced
+depth that keeps every width, lane and port count of the large build, so the
+datapaths, the load ports and the commit lanes are those of the product, and
+only the number of entries and the depth of the select and search trees are
+smaller.
+
+hsb_sb, hsb_l1 and hsb_mshr stay above one run at every depth that
+elaborates, so each of their submodules is also laid out alone, with the
+parameters that its parent passes in the large build. The port delays of the
+SDC apply to a submodule's ports as to a unit's.
+
+The cell counts below come from the flow's synthesis step alone
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk HSB_BUILD=pnr
+HSB_UNIT=<run> synth``, total of the design hierarchy in
+``synth_stat.txt``). ``PNR_UNIT`` takes the run names of the first column.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - run
      - parameters
      - cells after synthesis
-     - what the reduction leaves out
-   * - hsb_cfg
+     - logic laid out
+   * - ``mshr_arb``
+     - ``COUNT=24 INDEX_BITS=5``
+     - 291
+     - hsb_mshr_arb as the request arbiter, the widest of its three instances
+   * - ``cfg``
      - large build
-     - 1,907
-     - nothing
-   * - hsb_fwd
+     - 1,950
+     - hsb_cfg
+   * - ``l1_guard``
+     - large build
+     - 2,648
+     - hsb_l1_guard
+   * - ``fwd``
      - large build
      - 3,705
-     - nothing
-   * - hsb_snp
+     - hsb_fwd
+   * - ``sb_line``
      - large build
-     - 8,540
-     - nothing
-   * - hsb_grp
-     - ``SB_ENTRIES=16``
-     - 39,963
-     - one level of the entry select trees
-   * - hsb_sq
+     - 4,779
+     - hsb_sb_line, one SB entry
+   * - ``l1_repl``
+     - large build
+     - 5,600
+     - hsb_l1_repl
+   * - ``snp``
+     - large build
+     - 8,711
+     - hsb_snp
+   * - ``mshr_alloc``
+     - large build
+     - 9,606
+     - hsb_mshr_alloc
+   * - ``l1_tags``
+     - large build
+     - 12,238
+     - hsb_l1_tags with three tag copies of five fakeram7_128x64 each, in
+       hsb_ram_sp
+   * - ``l1_walk``
+     - large build
+     - 14,904
+     - hsb_l1_walk
+   * - ``l1_pipe``
+     - large build
+     - 16,733
+     - hsb_l1_pipe
+   * - ``mshr_ret``
+     - large build
+     - 17,099
+     - hsb_mshr_ret
+   * - ``mshr_wb``
+     - large build
+     - 24,492
+     - hsb_mshr_wb
+   * - ``sq``
      - ``SQ_ENTRIES=16``
      - 27,370
-     - two levels of the entry select and age compare trees
-   * - hsb_l1
-     - ``L1_SETS=64``
-     - not measured alone
-     - one address bit of the tag and data macros and the set walk
+     - hsb_sq
+   * - ``l1_state``
+     - large build
+     - 32,781
+     - hsb_l1_state
+   * - ``l1_data``
+     - large build
+     - 34,503
+     - hsb_l1_data with eight fakeram7_256x256 banks, in hsb_ram_sp
+   * - ``sb_read``
+     - large build
+     - 35,695
+     - hsb_sb_read, one of the four bulk read ports
+   * - ``grp``
+     - ``SB_ENTRIES=16``
+     - 39,796
+     - hsb_grp and hsb_grp_amo
+   * - ``mshr_entries``
+     - large build
+     - 42,626
+     - hsb_mshr_entries
+   * - ``sb_forward``
+     - large build
+     - 46,451
+     - hsb_sb_forward, the forwarding search of one load port
+   * - ``mshr_obq``
+     - large build
+     - 47,229
+     - hsb_mshr_obq with its present depth of twelve lines
+   * - ``sb_search``
+     - ``SB_ENTRIES=16``
+     - 48,485
+     - hsb_sb_search with both load ports
+   * - ``sb``
+     - ``SB_ENTRIES=4 GROUP_LINES=2``
+     - 57,716
+     - the logic of hsb_sb itself, with four hsb_sb_line, four hsb_sb_read
+       and hsb_sb_search at four entries
 
-The hsb_snp count is that of the whole-block synthesis of the large build.
-hsb_l1 keeps its data banks and tag copies as fakeram7 macros. In the
-whole-block synthesis of the small build, whose hsb_l1 also has 64 sets, it
-takes 75,101 cells, which is past what one run can route within the memory
-of the machine.
+The reduced runs leave out the following. hsb_sq at 16 entries has two
+levels fewer in its entry select and age compare trees, and hsb_grp and
+hsb_sb_search at 16 SB entries one level fewer in their entry select trees.
+The full-size forwarding search of hsb_sb_search is laid out in the
+``sb_forward`` run. hsb_sb at four entries keeps its lanes, load ports and
+bulk read ports, and elaborates only with more entries than group lines, so
+four entries take two-line groups. At 57,716 cells it is the largest run and
+runs last.
 
-Before placement, the worst setup path of hsb_sq at 16 entries runs from the
-forwarding address port (``fwd_sq_addr``) through the entry search to
-``result_pending_reg``, with 1,266.7 ps of slack at the slow corner, against
-963.6 ps for the 64 entries of the large build synthesized alone. The search
-depth grows with the logarithm of the entry count, so the full-size slack of
-``make synth`` remains the reference for that path and the layout adds the
-wire and clock tree effects. hsb_grp at 16 SB entries has 149.0 ps on the
-path from ``cfg_rank_bits`` to ``probe_reg``, the least of any unit
-synthesized alone.
+Logic without a layout
+----------------------
 
-Two units stay above the aim at every depth that elaborates, because most of
-their cells sit in blocks whose count is a port or lane count of the large
-build:
+The logic below is synthesized and timed only by ``make synth``, at the
+size of the large build.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - parameters
-     - cells after synthesis
-     - fixed part
-   * - hsb_sb
-     - ``SB_ENTRIES=4 GROUP_LINES=2``
-     - 57,716
-     - four bulk read ports (5,462 cells each) and the forwarding search of
-       both load ports (12,000)
-   * - hsb_mshr
-     - ``MSHRS=4 WB_BUFFERS=2``
-     - 77,648
-     - the outbound data queue ``hsb_mshr_obq`` (46,069), which holds twelve
-       lines whatever the parameters because its depth is a local parameter
+   * - logic
+     - reason
+   * - the logic of hsb_mshr itself (L2 request, response, fill and
+       acknowledge stages)
+     - hsb_mshr at its smallest depth (``MSHRS=4 WB_BUFFERS=4``) takes
+       82,110 cells, of which hsb_mshr_obq takes 46,069 at the fixed depth
+       that hsb_mshr gives it
+   * - the ready and valid gating of hsb_top
+     - the whole block is far past one run
+   * - paths that cross from one unit or submodule to another
+     - each run gives its ports the delays of the SDC instead of the logic
+       of its neighbours
+   * - the full depth of hsb_sq, hsb_grp, hsb_sb_search and the logic of
+       hsb_sb itself
+     - laid out at reduced depth only
 
-hsb_sb elaborates only with more entries than group lines (``SB_ENTRIES=16
-GROUP_LINES=16`` and ``SB_ENTRIES=4 GROUP_LINES=4`` are refused by slang), so
-four entries take two-line groups. Both units are set up for ``make pnr`` at
-these depths, although a run of 60,000 cells already needs about 18 GB.
+hsb_l1 has no logic of its own. Every signal of hsb_l1 runs between its
+submodules and its ports, so only the wires between its submodules are left
+out.
+
+Die size
+--------
+
+Most runs take a die at 40 percent utilization. A pin takes two tracks
+(0.096 um) of the die edge, and some submodules have more pins than the edge
+of such a die holds, because their ports carry whole entries or lines of the
+parent. Their dies are sized so that a quarter of the edge stays free, which
+leaves their cells a few percent of the core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - pins
+     - utilization
+   * - ``fwd``
+     - 1,600
+     - 30 %
+   * - ``l1_state``
+     - 4,160
+     - 25 %
+   * - ``grp``
+     - 7,734
+     - 8 %
+   * - ``l1_walk``
+     - 5,521
+     - 6 %
+   * - ``mshr_entries``
+     - 10,948
+     - 6 %
+   * - ``sb_search``
+     - 10,555
+     - 4.8 %
+   * - ``l1_pipe``
+     - 7,584
+     - 3.8 %
+   * - ``mshr_ret``
+     - 9,454
+     - 2 %
+   * - ``sb_read``
+     - 16,901
+     - 1.3 %
+   * - ``sb_forward``
+     - 20,174
+     - 1.2 %
+
+On such a die the wires from the pins to the cells are longer than in the
+block, so the port paths of these runs are timed with more wire than the
+product has.
 
 Constraints
 -----------
 
 The clock is 2,500 ps. Every input other than ``clk`` has 500 ps of maximum
 and 50 ps of minimum input delay, and every output 500 ps of maximum and
-0 ps of minimum output delay, at both corners. The SDC has no timing
-exception. ``syn/timing.tcl``, which times the netlist before placement for
+0 ps of minimum output delay, at both corners. hsb_sb_read, hsb_l1_guard and
+hsb_mshr_alloc have no clock port, and their port delays refer to a virtual
+clock of the same period. The SDC has no timing exception.
+``syn/timing.tcl``, which times the netlist before placement for
 ``make synth``, sets a false path from ``rst``, because the reset net is one
 unbuffered fanout of every control register until placement builds its
 buffer tree. The layout stages time ``rst`` as any other input.
@@ -110,18 +238,19 @@ buffer tree. The layout stages time ``rst`` as any other input.
 Pass criteria
 -------------
 
-A unit passes when every net is routed, the router reports no DRC violation,
+A run passes when every net is routed, the router reports no DRC violation,
 and neither setup nor hold slack is negative at the slow (WC) or fast (BC)
-corner after routing, with parasitics extracted from the routed layout.
+corner after routing, with parasitics extracted from the routed layout. A
+failing path is fixed in the RTL and never by relaxing the clock.
 
 ``syn/layout.tcl`` reads the final database and its parasitics and writes
 the worst setup and hold slack per corner and the number of signal nets with
-two or more pins and no routed wire. ``syn/pnr_report.py`` reads that summary
-and the flow's own metrics and prints the cell count, area and utilization
-after routing (standard cells, tap cells and buffers, without fillers), the
-slack per corner, the router DRC count, the unrouted nets and the sum of the
-stage times. It fails on a missing report, a line it cannot read or any
-violation.
+two or more pins and no routed wire. ``syn/pnr_report.py`` prints one line
+per run with the cell count, area and utilization after routing (standard
+cells, tap cells and buffers, without fillers), the slack per corner, the
+router DRC count, the unrouted nets, the sum of the stage times and the peak
+memory. It fails when a report is missing, when it cannot read a line, or
+when a run has a violation, and it still prints the other runs.
 
 Results
 -------
@@ -133,7 +262,7 @@ builds.
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - run
      - cells
      - area
      - utilization
@@ -145,7 +274,7 @@ builds.
      - unrouted
      - run time
      - peak memory
-   * - hsb_cfg
+   * - ``cfg``
      - 2,287
      - 276.7
      - 43.8 %
@@ -157,7 +286,7 @@ builds.
      - 0
      - 81 min
      - 3.1 GB
-   * - hsb_fwd
+   * - ``fwd``
      - 6,195
      - 674.1
      - 40.9 %
@@ -169,7 +298,7 @@ builds.
      - 0
      - 12 min
      - 2.8 GB
-   * - hsb_snp
+   * - ``snp``
      - 9,912
      - 1,271.0
      - 43.4 %
@@ -182,9 +311,8 @@ builds.
      - 24 min
      - 4.0 GB
 
-hsb_cfg, hsb_fwd and hsb_snp pass. The first hsb_fwd run stopped at pin
-placement, because its 1,600 pins need a die edge of 153.6 um and a die at
-40 percent utilization has 149.1 um, so hsb_fwd is laid out at 30 percent
-(the utilization above is that of the placed cells after the flow's repairs).
-The other units have no finished layout, so ``make pnr`` has not passed for
-the block.
+The ``cfg``, ``fwd`` and ``snp`` runs pass. The first ``fwd`` run stopped at
+pin placement, because its 1,600 pins need 153.6 um of die edge and a die at
+40 percent utilization has 149.1 um. The utilization above is that of the
+placed cells after the flow's repairs. The other runs have not finished, so
+``make pnr`` has not passed for the block.

@@ -40,7 +40,7 @@ HSB_PNR_snp =
 HSB_PNR_grp = SB_ENTRIES 16
 HSB_PNR_sq = SQ_ENTRIES 16
 HSB_PNR_sb = SB_ENTRIES 4 GROUP_LINES 2
-HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 2
+HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 4
 
 # submodules of hsb_sb, hsb_l1 and hsb_mshr alone, with the parameters that
 # their parent passes in the large build
@@ -102,6 +102,7 @@ export CORE_UTILIZATION = 40
 # spare, so the cells fill only a few percent of the larger runs.
 HSB_UTIL_fwd = 30
 HSB_UTIL_l1_state = 25
+HSB_UTIL_grp = 8
 HSB_UTIL_l1_walk = 6
 HSB_UTIL_mshr_entries = 6
 HSB_UTIL_sb_search = 4.8
