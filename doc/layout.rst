@@ -176,9 +176,8 @@ Die size
 --------
 
 Most runs take a die at 40 percent utilization. A pin takes two tracks
-(0.096 um) of the die edge, and some submodules have more pins than the edge
-of such a die holds, because their ports carry whole entries or lines of the
-parent. Their dies are sized so that a quarter of the edge stays free, which
+(0.096 um) of the die edge, and some runs have more pins than the edge of
+such a die holds, because their ports carry whole entries or lines. Their dies are sized so that a quarter of the edge stays free, which
 leaves their cells a few percent of the core.
 
 .. list-table::
