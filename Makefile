@@ -233,7 +233,8 @@ synth:
 
 # every run, smallest first
 PNR_UNITS := mshr_arb cfg l1_guard fwd sb_line l1_repl snp mshr_alloc l1_tags l1_walk l1_pipe \
-	mshr_ret mshr_wb sq l1_state l1_data sb_read grp mshr_entries sb_forward mshr_obq sb_search sb
+	mshr_ret mshr_obq mshr_wb sq l1_state l1_data sb_read grp mshr_entries sb_forward sb_search \
+	mshr sb
 PNR_UNIT ?= $(PNR_UNITS)
 PNR_NAMES = $(addprefix hsb_pnr_,$(PNR_UNIT))
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -88,6 +88,10 @@ HSB_UNIT=<run> synth``, total of the design hierarchy in
      - large build
      - 17,099
      - hsb_mshr_ret
+   * - ``mshr_obq``
+     - ``LINES=6``
+     - 20,426
+     - hsb_mshr_obq at the six lines that hsb_mshr gives it
    * - ``mshr_wb``
      - large build
      - 24,492
@@ -120,14 +124,15 @@ HSB_UNIT=<run> synth``, total of the design hierarchy in
      - large build
      - 46,451
      - hsb_sb_forward, the forwarding search of one load port
-   * - ``mshr_obq``
-     - large build
-     - 47,229
-     - hsb_mshr_obq with its present depth of twelve lines
    * - ``sb_search``
      - ``SB_ENTRIES=16``
      - 48,485
      - hsb_sb_search with both load ports
+   * - ``mshr``
+     - ``MSHRS=4 WB_BUFFERS=4 OBQ_LINES=4``
+     - 49,809
+     - the logic of hsb_mshr itself (L2 request, response, fill and
+       acknowledge stages), with its submodules at four MSHRs
    * - ``sb``
      - ``SB_ENTRIES=4 GROUP_LINES=2``
      - 57,716
@@ -141,7 +146,11 @@ The full-size forwarding search of hsb_sb_search is laid out in the
 ``sb_forward`` run. hsb_sb at four entries keeps its lanes, load ports and
 bulk read ports, and elaborates only with more entries than group lines, so
 four entries take two-line groups. At 57,716 cells it is the largest run and
-runs last.
+runs last. hsb_mshr at four MSHRs and four write-back buffers is the smallest
+that elaborates, because the walk's share of ``WB_BUFFERS - 3`` buffers
+must not be empty and ``MSHRS`` must be a multiple of ``WB_BUFFERS``. Its
+outbound queue is cut to four lines. The full-size
+submodules of hsb_mshr are laid out in their own runs.
 
 Logic without a layout
 ----------------------
@@ -154,18 +163,13 @@ size of the large build.
 
    * - logic
      - reason
-   * - the logic of hsb_mshr itself (L2 request, response, fill and
-       acknowledge stages)
-     - hsb_mshr at its smallest depth (``MSHRS=4 WB_BUFFERS=4``) takes
-       82,110 cells, of which hsb_mshr_obq takes 46,069 at the fixed depth
-       that hsb_mshr gives it
    * - the ready and valid gating of hsb_top
      - the whole block is far past one run
    * - paths that cross from one unit or submodule to another
      - each run gives its ports the delays of the SDC instead of the logic
        of its neighbours
-   * - the full depth of hsb_sq, hsb_grp, hsb_sb_search and the logic of
-       hsb_sb itself
+   * - the full depth of hsb_sq, hsb_grp, hsb_sb_search and of the logic
+       of hsb_sb and hsb_mshr themselves
      - laid out at reduced depth only
 
 hsb_l1 has no logic of its own. Every signal of hsb_l1 runs between its

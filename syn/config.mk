@@ -40,7 +40,7 @@ HSB_PNR_snp =
 HSB_PNR_grp = SB_ENTRIES 16
 HSB_PNR_sq = SQ_ENTRIES 16
 HSB_PNR_sb = SB_ENTRIES 4 GROUP_LINES 2
-HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 4
+HSB_PNR_mshr = MSHRS 4 WB_BUFFERS 4 OBQ_LINES 4
 
 # submodules of hsb_sb, hsb_l1 and hsb_mshr alone, with the parameters that
 # their parent passes in the large build
@@ -59,7 +59,7 @@ HSB_PNR_mshr_entries =
 HSB_PNR_mshr_alloc =
 HSB_PNR_mshr_wb =
 HSB_PNR_mshr_ret =
-HSB_PNR_mshr_obq =
+HSB_PNR_mshr_obq = LINES 6
 # the request arbiter is the widest of the three in hsb_mshr
 HSB_PNR_mshr_arb = COUNT 24 INDEX_BITS 5
 
