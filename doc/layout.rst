@@ -22,9 +22,10 @@ datapaths, the load ports and the commit lanes are those of the product, and
 only the number of entries and the depth of the select and search trees are
 smaller.
 
-hsb_sb, hsb_l1 and hsb_mshr stay above one run at every depth that
-elaborates, so each of their submodules is also laid out alone, with the
-parameters that its parent passes in the large build. The port delays of the
+hsb_sb and hsb_mshr fit one run only at four entries, and hsb_l1 does not
+fit at all (85,867 cells at 64 sets), so each of their submodules is also
+laid out alone, with the parameters that its parent passes in the large
+build. The port delays of the
 SDC apply to a submodule's ports as to a unit's.
 
 The cell counts below come from the flow's synthesis step alone
@@ -149,8 +150,8 @@ four entries take two-line groups. At 57,716 cells it is the largest run and
 runs last. hsb_mshr at four MSHRs and four write-back buffers is the smallest
 that elaborates, because the walk's share of ``WB_BUFFERS - 3`` buffers
 must not be empty and ``MSHRS`` must be a multiple of ``WB_BUFFERS``. Its
-outbound queue is cut to four lines. The full-size
-submodules of hsb_mshr are laid out in their own runs.
+outbound queue is cut to four lines. The full-size submodules of hsb_sb and
+hsb_mshr are laid out in their own runs.
 
 Logic without a layout
 ----------------------
