@@ -49,19 +49,23 @@ module hsb_snp_answer_checker #(
   logic result_first;
   logic result_locked;
   logic response_fire;
-  logic response_stall;
+  logic response_data;
   logic data_fire;
   logic data_last_fire;
-  logic data_stall;
+  logic response_held;
+  logic data_held;
 
   assign accept = m_snp_valid && m_snp_ready;
   assign result_first = l1_snp_res_valid && !l1_snp_res_replay;
   assign result_locked = l1_snp_res_action == `HSB_SACT_PARK || l1_snp_res_action == `HSB_SACT_NACK;
   assign response_fire = m_srsp_valid && m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
-  assign response_stall = m_srsp_valid && !m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK;
+  assign response_data = m_srsp_opcode == `HSB_SRSP_RESP_DATA;
   assign data_fire = m_wdat_valid && m_wdat_ready && m_wdat_kind == `HSB_WDAT_SNOOP;
   assign data_last_fire = data_fire && m_wdat_last;
-  assign data_stall = m_wdat_valid && !m_wdat_ready && m_wdat_kind == `HSB_WDAT_SNOOP;
+
+  // refused transfers of any kind, since the block orders each channel itself
+  assign response_held = m_srsp_valid && !m_srsp_ready;
+  assign data_held = m_wdat_valid && !m_wdat_ready;
 
   // lines locked in the l1, kept from the lock updates of the maintenance pipeline
   logic                           shadow_valid  [GROUP_LINES];
@@ -100,20 +104,26 @@ module hsb_snp_answer_checker #(
   assert property (@(posedge clk) disable iff (rst) !(lock_event && !unlock && shadow_full))
   else $error("hsb_snp: more locked lines than a group holds");
 
-  // per snoop id, from acceptance to the response
-  logic        pending  [SNOOP_IDS];
-  logic        resolved [SNOOP_IDS];
-  logic        late     [SNOOP_IDS];
-  logic        locked_in[SNOOP_IDS];
-  logic        ready    [SNOOP_IDS];
-  logic [15:0] age      [SNOOP_IDS];
-  logic [15:0] held     [SNOOP_IDS];
+  // per snoop id, from acceptance to the end of the answer
+  logic        pending      [SNOOP_IDS];
+  logic        resolved     [SNOOP_IDS];
+  logic        late         [SNOOP_IDS];
+  logic        locked_in    [SNOOP_IDS];
+  logic        ready        [SNOOP_IDS];
+  logic        responded    [SNOOP_IDS];
+  logic        data_done    [SNOOP_IDS];
+  logic [15:0] age          [SNOOP_IDS];
+  logic [15:0] held_response[SNOOP_IDS];
+  logic [15:0] held_either  [SNOOP_IDS];
 
-  // The answer is the response transfer. Its data beats may go before or after it, and only the
-  // cycles in which this snoop's own response or beat was offered and not taken before then are
-  // taken off, so time queued behind other traffic counts.
-  function automatic logic answered(input int id);
+  // Whether a snoop owes data is known only from its response opcode, so both exclusion counts are
+  // kept until then. Until that response the larger count is used to call a snoop late.
+  function automatic logic own_response(input int id);
     return pending[id] && response_fire && m_srsp_id == SNOOP_ID_BITS'(id);
+  endfunction
+
+  function automatic logic own_last_beat(input int id);
+    return pending[id] && data_last_fire && m_wdat_id == SNOOP_ID_BITS'(id);
   endfunction
 
   logic                           accept_last_reg;
@@ -131,34 +141,58 @@ module hsb_snp_answer_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int id = 0; id < SNOOP_IDS; id++) begin
-        pending[id]   <= 1'b0;
-        resolved[id]  <= 1'b0;
-        late[id]      <= 1'b0;
-        locked_in[id] <= 1'b0;
-        ready[id]     <= 1'b0;
-        age[id]       <= 16'd0;
-        held[id]      <= 16'd0;
+        pending[id]       <= 1'b0;
+        resolved[id]      <= 1'b0;
+        late[id]          <= 1'b0;
+        locked_in[id]     <= 1'b0;
+        ready[id]         <= 1'b0;
+        responded[id]     <= 1'b0;
+        data_done[id]     <= 1'b0;
+        age[id]           <= 16'd0;
+        held_response[id] <= 16'd0;
+        held_either[id]   <= 16'd0;
       end
     end else begin
       for (int id = 0; id < SNOOP_IDS; id++) begin
         if (pending[id]) begin
-          if (answered(id)) begin
-            hsb_snoop_answer(int'(16'(age[id] - held[id])), int'(ready[id]));
+          logic        ended;
+          logic [15:0] answer;
+          ended  = 1'b0;
+          answer = age[id] - held_either[id];
+          if (own_response(id)) begin
+            if (!response_data) begin
+              ended  = 1'b1;
+              answer = age[id] - held_response[id];
+            end else if (data_done[id] || own_last_beat(id)) begin
+              ended = 1'b1;
+            end
+          end else if (own_last_beat(id) && responded[id]) begin
+            ended = 1'b1;
+          end
+
+          if (ended) begin
+            hsb_snoop_answer(int'(answer), int'(ready[id]));
             pending[id] <= 1'b0;
-            if (age[id] - held[id] > 16'(ANSWER_LIMIT)) begin
-              $display("%m: snoop id %0d answered after %0d cycles", id, age[id] - held[id]);
+            if (answer > 16'(ANSWER_LIMIT)) begin
+              $display("%m: snoop id %0d answered after %0d cycles", id, answer);
               if (!late[id]) hsb_snoop_late();
             end
-          end else if (!late[id] && resolved[id] && age[id] - held[id] > 16'(ANSWER_LIMIT)) begin
-            $display("%m: snoop id %0d not answered after %0d cycles", id, age[id] - held[id]);
+          end else if (!late[id] && resolved[id] && answer > 16'(ANSWER_LIMIT)) begin
+            $display("%m: snoop id %0d not answered after %0d cycles", id, answer);
             hsb_snoop_late();
             late[id] <= 1'b1;
           end
+
+          if (own_response(id)) responded[id] <= 1'b1;
+          if (own_last_beat(id)) data_done[id] <= 1'b1;
           if (!m_srsp_ready || !m_wdat_ready) ready[id] <= 1'b0;
           if (age[id] != COUNT_TOP) age[id] <= age[id] + 16'd1;
-          if ((response_stall && m_srsp_id == SNOOP_ID_BITS'(id)) ||
-              (data_stall && m_wdat_id == SNOOP_ID_BITS'(id)))
-            held[id] <= held[id] + 16'd1;
+          if (!responded[id] && response_held) begin
+            held_response[id] <= held_response[id] + 16'd1;
+            held_either[id]   <= held_either[id] + 16'd1;
+          end else if (!data_done[id] && data_held) begin
+            held_either[id] <= held_either[id] + 16'd1;
+          end
         end
       end
 
@@ -178,13 +212,16 @@ module hsb_snp_answer_checker #(
 
       if (accept) begin
         hsb_snoop_accepted();
-        pending[m_snp_id]   <= 1'b1;
-        resolved[m_snp_id]  <= 1'b0;
-        late[m_snp_id]      <= 1'b0;
-        locked_in[m_snp_id] <= accept_locked || (lock_event && lock_line == m_snp_line);
-        ready[m_snp_id]     <= 1'b1;
-        age[m_snp_id]       <= 16'd1;
-        held[m_snp_id]      <= 16'd0;
+        pending[m_snp_id]       <= 1'b1;
+        resolved[m_snp_id]      <= 1'b0;
+        late[m_snp_id]          <= 1'b0;
+        locked_in[m_snp_id]     <= accept_locked || (lock_event && lock_line == m_snp_line);
+        ready[m_snp_id]         <= 1'b1;
+        responded[m_snp_id]     <= 1'b0;
+        data_done[m_snp_id]     <= 1'b0;
+        age[m_snp_id]           <= 16'd1;
+        held_response[m_snp_id] <= 16'd0;
+        held_either[m_snp_id]   <= 16'd0;
       end
     end
   end
@@ -214,7 +251,7 @@ module hsb_snp_answer_checker #(
             l1_snp_res_action,
             l1_snp_res_replay
         );
-      if (response_fire || response_stall)
+      if (m_srsp_valid)
         $display(
             "%m %0d: response id %0d opcode %0d taken %0d",
             cycle,
@@ -222,9 +259,14 @@ module hsb_snp_answer_checker #(
             m_srsp_opcode,
             m_srsp_ready
         );
-      if (data_fire || data_stall)
+      if (m_wdat_valid)
         $display(
-            "%m %0d: data id %0d last %0d taken %0d", cycle, m_wdat_id, m_wdat_last, m_wdat_ready
+            "%m %0d: data kind %0d id %0d last %0d taken %0d",
+            cycle,
+            m_wdat_kind,
+            m_wdat_id,
+            m_wdat_last,
+            m_wdat_ready
         );
       if (lock_event) $display("%m %0d: lock line %h", cycle, lock_line);
       if (unlock) $display("%m %0d: unlock", cycle);
@@ -236,10 +278,17 @@ module hsb_snp_answer_checker #(
       result_first && result_locked && pending[l1_snp_res_id] |-> locked_in[l1_snp_res_id])
   else $error("hsb_snp: snoop parked or nacked on a line locked after its acceptance");
 
+  a_id_reuse :
+  assert property (@(posedge clk) disable iff (rst) accept |-> !pending[m_snp_id])
+  else $error("hsb_snp: snoop id %0d sent again before its answer ended", m_snp_id);
+
   c_answer_with_data :
   cover property (@(posedge clk) disable iff (rst) data_last_fire);
   c_answer_data_held :
-  cover property (@(posedge clk) disable iff (rst) data_stall);
+  cover property (@(posedge clk) disable iff (rst) data_held && m_wdat_kind == `HSB_WDAT_SNOOP);
+  c_answer_ends_on_beat :
+  cover property (@(posedge clk) disable iff (rst)
+      data_last_fire && responded[m_wdat_id] && pending[m_wdat_id]);
 
 endmodule
 
