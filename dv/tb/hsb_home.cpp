@@ -8,6 +8,13 @@ namespace {
 
 enum Channel { kReq = 0, kSrsp = 1, kWdat = 2 };
 
+// every MSHR keeps its own CompAck, so no grant waits on a stalled m_srsp below this many owed
+constexpr int kCompAckSlots = kMshrs;
+
+// Longer than any refusal stretch that a test configures, so only an L2 side that waits for the
+// block to take a snoop or grant before it takes the block's response or beat reaches it.
+constexpr int kMutualRefusalLimit = 1000;
+
 const char* txn_name(HomeTxn::Type type) {
   switch (type) {
     case HomeTxn::Type::ReadShared: return "ReadShared";
@@ -42,6 +49,28 @@ uint64_t Home::latency() { return static_cast<uint64_t>(rng.range(config.min_lat
 void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
   Port& port = ports[core];
   if (port.in_reset) return;
+
+  // obligations of each side towards the other
+  bool srsp_refused = top->m_srsp_valid && !port.srsp_ready;
+  bool wdat_refused = top->m_wdat_valid && !port.wdat_ready;
+  bool grant_offered = port.rdat_valid || (port.rsp_valid && port.rsp.front().opcode == 0);
+  bool grant_refused =
+      (port.rdat_valid && !top->m_rdat_ready) || (port.rsp_valid && port.rsp.front().opcode == 0 && !top->m_rsp_ready);
+  bool inbound_refused = grant_refused || (port.rsp_valid && !top->m_rsp_ready) || (port.snp_valid && !top->m_snp_ready);
+  port.mutual_refusal = (srsp_refused || wdat_refused) && inbound_refused ? port.mutual_refusal + 1 : 0;
+  if (port.mutual_refusal == kMutualRefusalLimit)
+    harness->fail(who(core) + "the L2 side refused m_srsp or m_wdat for " + std::to_string(kMutualRefusalLimit) +
+                  " cycles while the block refused a snoop, a response or a data beat, so it waits on the block");
+  if (srsp_refused && grant_offered) {
+    int owed = 0;
+    for (auto& entry : port.txns)
+      if (entry.second.granted) owed++;
+    harness->cover["grant offered with m_srsp stalled"]++;
+    if (grant_refused) harness->cover["grant refused with m_srsp stalled and " + std::to_string(owed) + " CompAcks owed"]++;
+    if (grant_refused && owed < kCompAckSlots)
+      harness->fail(who(core) + "grant refused while m_srsp is stalled and only " + std::to_string(owed) + " of " +
+                    std::to_string(kCompAckSlots) + " CompAck slots are taken");
+  }
 
   // requests
   bool req_valid = top->m_req_valid;
@@ -786,6 +815,7 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.rsp_valid = port.rdat_valid = port.snp_valid = false;
   port.req_hold = port.srsp_hold = port.wdat_hold = false;
   port.wdat_beat = 0;
+  port.mutual_refusal = 0;
   port.txns.clear();
   port.installed.clear();
   port.present_at_grant.clear();

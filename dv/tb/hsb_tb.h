@@ -368,6 +368,8 @@ struct Port {
   uint64_t max_go_ahead = 0;
   // ReadUnique and Upgrade requests accepted
   uint64_t ordered_requests = 0;
+  // cycles in a row with an outbound transfer refused while the block refuses an inbound one
+  int mutual_refusal = 0;
 };
 
 class Home {
