@@ -225,7 +225,6 @@ void Checker::on_amo(int core, const Instr& instr, uint64_t cycle) {
 }
 
 void Checker::on_home_write(uint64_t line, const Line& before, const Line& after, int core, uint64_t cycle) {
-  (void)cycle;
   if (pool_of(line << 6) != Pool::Shared) return;
   for (int w = 0; w < 8; ++w) {
     uint64_t old_value = 0;
@@ -252,6 +251,8 @@ void Checker::on_home_write(uint64_t line, const Line& before, const Line& after
       harness->fail(where + " carries an uncommitted store (seq " + std::to_string(rec.seq) + ")");
     else if (rec.observed)
       harness->fail(where + " returns to an older value " + hex(new_value));
+    else if (reset_between(core, rec.commit_cycle, cycle + 1))
+      harness->fail(where + " carries a store (seq " + std::to_string(rec.seq) + ") that a later reset of its core lost");
     else {
       rec.observed = true;
       state.observed.push_back(it->second);

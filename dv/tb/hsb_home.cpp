@@ -808,6 +808,9 @@ void Home::block_reset(int core, uint64_t cycle) {
     port.inbound.pop_front();
     deliver(core, msg, cycle);
   }
+  std::set<int> beats_owed;
+  for (auto& entry : port.txns)
+    if (entry.second.opcode == 4 && entry.second.go_ahead) beats_owed.insert(entry.first);
   port.rsp.clear();
   port.rdat.clear();
   port.snp.clear();
@@ -824,17 +827,22 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.granted_state.clear();
   port.in_reset = true;
 
-  // unanswered snoops count as SnpResp I
+  // Unanswered snoops count as SnpResp I. A snoop whose SnpRespData was taken before all of its data
+  // closes the same way, without data, because the block will never send the rest.
   std::vector<int> open;
   for (auto& entry : port.snoops) open.push_back(entry.first);
   for (int sid : open) {
     SnoopRec& snoop = port.snoops[sid];
+    if (snoop.responded && snoop.transfer_opcode == 1) {
+      reset_snoops_without_data++;
+      harness->cover["snoop with data owed closed at a block reset"]++;
+    }
     snoop.resp_opcode = 0;
     snoop.resp_state = 0;
     snoop_done(core, sid, cycle);
   }
 
-  // requests of the block end without a response
+  // requests of the block end without a response, and a write-back owing beats ends as cancelled
   std::vector<int> keys;
   for (auto& entry : txns)
     if (entry.second.core == core) keys.push_back(entry.first);
@@ -847,6 +855,10 @@ void Home::block_reset(int core, uint64_t cycle) {
       entry.waiting.erase(std::remove(entry.waiting.begin(), entry.waiting.end(), key), entry.waiting.end());
       txns.erase(it);
       continue;
+    }
+    if (txn.type == HomeTxn::Type::WriteBack && txn.waiting_data && beats_owed.count(txn.id)) {
+      reset_writebacks_cancelled++;
+      harness->cover["write-back with data owed cancelled at a block reset"]++;
     }
     txn.aborted = true;
     txn.waiting_ack = false;

@@ -392,6 +392,8 @@ class Home {
   uint64_t upgrades_with_data = 0;
   uint64_t cancelled_writebacks = 0;
   uint64_t requests_waited = 0;
+  uint64_t reset_snoops_without_data = 0;
+  uint64_t reset_writebacks_cancelled = 0;
   std::function<void(int core, int opcode, uint64_t line, uint64_t cycle)> on_request;
   std::function<void(int core, const SnoopRec& snoop, int opcode, int state, uint64_t cycle)> on_snoop_response;
 
@@ -657,6 +659,7 @@ std::vector<TestCase> register_tests();
 std::vector<TestCase> reconfig_tests();
 std::vector<TestCase> stress_tests();
 std::vector<TestCase> mutant_tests();
+std::vector<TestCase> reset_snoop_tests();
 
 // snoop answer times from the bound answer checker; count covers the snoops that were neither parked
 // nor nacked and were answered before the run ended, largest_ready those that never saw a low ready,

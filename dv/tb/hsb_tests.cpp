@@ -910,5 +910,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : reconfig_tests()) tests.push_back(test);
   for (TestCase& test : stress_tests()) tests.push_back(test);
   for (TestCase& test : mutant_tests()) tests.push_back(test);
+  for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
   return tests;
 }
