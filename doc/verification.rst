@@ -127,7 +127,20 @@ interface allows.
 When a block is reset, the home node first takes in the messages already
 accepted from it, answers its open snoops as SnpResp I, ends its requests and
 write-backs, drops everything queued for it and removes it from the snoop
-filter.
+filter. A snoop whose SnpRespData was taken before both of its data beats is
+closed as SnpResp I without data, and a write-back that has had its go-ahead
+but not its second beat ends as cancelled, so a first beat already taken is
+dropped. Each log counts these under the cover points "snoop with data owed
+closed at a block reset" and "write-back with data owed cancelled at a block
+reset".
+
+The home node also checks that neither side waits on the other. It fails the
+test when it has refused ``m_srsp`` or ``m_wdat`` for 1,000 cycles in a row
+while the block refused one of its snoops, responses or data beats, which no
+configured stall stretch reaches, so only a home node that waits on the block
+can. It fails the test when the block refuses a grant (a beat on ``m_rdat`` or
+a dataless grant on ``m_rsp``) while ``m_srsp`` is stalled and fewer CompAcks
+are owed than the block has MSHRs, because every MSHR keeps its own CompAck.
 
 Firmware
 ~~~~~~~~
@@ -197,6 +210,9 @@ a value older than the core's own latest earlier store to that word.
 Bytes lost by a block reset are whatever the home node holds afterwards, which
 is the last value it received. The private image of the reset core is reloaded
 from the home node, and AMO-pool checks are turned off in tests with resets.
+A home write that carries a store committed before a later reset of the block
+that sent it fails the run, because that reset lost the store and no transfer
+from before a reset may arrive after it.
 
 The following are checked in every run:
 
@@ -228,31 +244,35 @@ Snoop answer time
 
 ``hsb_snp_answer_checker``, bound to ``hsb_top``, measures the answer time of
 every snoop as the interface specification defines it (Snoop answer time). It
-follows each snoop id from acceptance to its response transfer on ``m_srsp``
-and takes off the cycles before that transfer in which the snoop's own
-response or one of its own data beats was offered and not taken. Cycles in
-which other traffic waited on a low ready are counted, so the check also holds
-the 12-cycle limit in periods of backpressure, which the interface limit alone
-does not. It keeps the lines locked in the L1 from the lock updates of the
-maintenance pipeline and ``grp_l1_unlock``, so it knows whether a snoop's line
-was locked when the snoop was accepted, or had a lock operation in ``m0`` or
-``m1`` then.
+follows each snoop id from acceptance to the later of its response transfer on
+``m_srsp`` and, for a SnpRespData, the transfer of its second data beat on
+``m_wdat``. It keeps two counts of cycles to leave out: those in which
+``m_srsp`` refused a transfer before the snoop's response had left, and those
+in which that happened or ``m_wdat`` refused a transfer while the snoop still
+had a beat to send. The response opcode chooses the count, so a refused
+``m_wdat`` is never left out for a snoop answered without data. Every other
+cycle is counted, including cycles in which CompAcks, write-back beats and
+earlier responses leave ahead of the snoop. It keeps the lines locked in the
+L1 from the lock updates of the maintenance pipeline and ``grp_l1_unlock``, so
+it knows whether a snoop's line was locked when the snoop was accepted, or
+had a lock operation in ``m0`` or ``m1`` then.
 
 Only a snoop that is parked or Nacked is left out, and such a snoop must have
 met a line locked in that sense, or the assertion ``a_lock_order`` fails the
 test. Every other snoop is measured, whatever its line's state at acceptance.
 
 A late answer does not stop the simulation. The checker counts a snoop as late
-once, either when its response leaves after more than 12 cycles or when the
-pipeline has answered it and 12 cycles have passed without the response, so a
-lost response is counted too. Each test returns with its result the largest
-answer time, the number of snoops measured, the number accepted, the numbers
+once, either when its answer ends after more than 12 cycles or when the
+pipeline has answered it and more than 12 cycles have passed without the end
+of its answer, counted with the larger of the two counts, so a lost response
+or beat is counted too. Each test returns with its result the largest answer
+time, the number of snoops measured, the number accepted, the numbers
 parked and Nacked and the number late, for example ``snoop answer max 9
 cycles (7 with outbound channels ready) over 812 of 2046 snoops (120 parked,
 105 nacked), 0 late``. The second figure covers the snoops that saw no low
-``m_srsp_ready`` or ``m_wdat_ready`` between their acceptance and their
-response. A snoop still open when the test ends, or lost to a block reset, is
-only in the accepted count.
+``m_srsp_ready`` or ``m_wdat_ready`` between their acceptance and the end of
+their answer. A snoop still open when the test ends, or lost to a block reset,
+is only in the accepted count.
 
 The runner fails a test whose largest answer time is above 12, that has a late
 snoop or whose result lacks the figure. A test that is listed in the known
@@ -396,6 +416,19 @@ reported as known and not counted.
      - both
    * - ``reset_one``
      - one block reset twice while the others run
+     - both
+   * - ``dr25_reset_snoop_data``
+     - core 1 is reset alone three times, each in the cycle after its
+       SnpRespData was taken and the first beat of that snoop refused on
+       ``m_wdat`` (``m_wdat_ready`` lowered to 0.3 on every block while it
+       waits), with a store and a load to the snooped line in the first cycle
+       after each reset. The home transaction that waited for the data must
+       end within 2,000 cycles of the reset
+     - both
+   * - ``dr25_reset_writeback_data``
+     - as ``dr25_reset_snoop_data`` for core 2, reset after the go-ahead of a
+       write-back with its first beat refused. Core 2 cycles through twelve
+       dirty lines of one set, four of them shared
      - both
    * - ``narrow_mode``
      - core 0 never gets COMMIT; it must take exactly one lock per group
