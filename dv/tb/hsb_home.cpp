@@ -57,9 +57,11 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
   bool grant_refused =
       (port.rdat_valid && !top->m_rdat_ready) || (port.rsp_valid && port.rsp.front().opcode == 0 && !top->m_rsp_ready);
   bool inbound_refused = grant_refused || (port.rsp_valid && !top->m_rsp_ready) || (port.snp_valid && !top->m_snp_ready);
-  port.mutual_refusal = (srsp_refused || wdat_refused) && inbound_refused ? port.mutual_refusal + 1 : 0;
-  if (port.mutual_refusal == kMutualRefusalLimit)
-    harness->fail(who(core) + "the L2 side refused m_srsp or m_wdat for " + std::to_string(kMutualRefusalLimit) +
+  port.srsp_refusal = srsp_refused && inbound_refused ? port.srsp_refusal + 1 : 0;
+  port.wdat_refusal = wdat_refused && inbound_refused ? port.wdat_refusal + 1 : 0;
+  if (port.srsp_refusal == kMutualRefusalLimit || port.wdat_refusal == kMutualRefusalLimit)
+    harness->fail(who(core) + "the L2 side refused " + (port.srsp_refusal == kMutualRefusalLimit ? "m_srsp" : "m_wdat") + " for " +
+                  std::to_string(kMutualRefusalLimit) +
                   " cycles while the block refused a snoop, a response or a data beat, so it waits on the block");
   if (srsp_refused && grant_offered) {
     int owed = 0;
@@ -818,7 +820,7 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.rsp_valid = port.rdat_valid = port.snp_valid = false;
   port.req_hold = port.srsp_hold = port.wdat_hold = false;
   port.wdat_beat = 0;
-  port.mutual_refusal = 0;
+  port.srsp_refusal = port.wdat_refusal = 0;
   port.txns.clear();
   port.installed.clear();
   port.present_at_grant.clear();

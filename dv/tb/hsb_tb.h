@@ -368,8 +368,9 @@ struct Port {
   uint64_t max_go_ahead = 0;
   // ReadUnique and Upgrade requests accepted
   uint64_t ordered_requests = 0;
-  // cycles in a row with an outbound transfer refused while the block refuses an inbound one
-  int mutual_refusal = 0;
+  // cycles in a row with m_srsp or m_wdat refused while the block refuses an inbound transfer
+  int srsp_refusal = 0;
+  int wdat_refusal = 0;
 };
 
 class Home {
