@@ -69,6 +69,7 @@ struct ResetPlan {
   uint64_t line = 0;
   int key = -1;
   double saved_ready = 0.8;
+  double saved_port_rate = 0.8;
   uint64_t longest_close = 0;
   std::function<bool(Harness&, ResetPlan&)> trigger;
 };
@@ -80,6 +81,7 @@ void drive_plan(Harness& h, PlanPtr plan) {
     case 0:
       if (plan->done >= kResets || h.cycle < plan->next_attempt || h.in_reset[plan->core] || h.cores[0].draining) return;
       plan->saved_ready = h.home.config.wdat_ready;
+      plan->saved_port_rate = h.cores[plan->core].load_port_rate;
       h.home.config.wdat_ready = kAttemptReady;
       plan->hold_start = h.cycle;
       plan->stage = 1;
@@ -108,6 +110,7 @@ void drive_plan(Harness& h, PlanPtr plan) {
       // injected during the reset so that both leave in the first cycle after it
       Core& core = h.cores[plan->core];
       if (h.in_reset[plan->core]) {
+        core.load_port_rate = 1.0;
         if (core.inject.empty()) {
           core.inject.push_back(store((plan->line << 6) + 8 * static_cast<uint64_t>(plan->core), 3, h.rng.next()));
           core.inject.push_back(load(plan->line << 6));
@@ -115,6 +118,7 @@ void drive_plan(Harness& h, PlanPtr plan) {
         return;
       }
       if (h.cycle <= plan->reset_cycle + 1) return;
+      core.load_port_rate = plan->saved_port_rate;
       h.home.config.wdat_ready = plan->saved_ready;
       plan->done++;
       plan->next_attempt = h.cycle + kResetSpacing;
@@ -143,7 +147,8 @@ void finish_plan(Harness& h, const ResetPlan& plan, const std::string& what, uin
     h.fail("home closed " + std::to_string(closed) + " transactions for " + std::to_string(plan.done) + " resets with " +
            what);
   for (const char* key : {"store allocated in the first cycle after reset", "load issued in the first cycle after reset"})
-    if (!h.cover[key]) h.fail(std::string("cover point not reached: ") + key);
+    if (h.cover[key] < static_cast<uint64_t>(plan.done))
+      h.fail(std::string("cover point reached in fewer resets than were made: ") + key);
   h.figure = std::to_string(plan.done) + " resets with " + what + ", " + std::to_string(closed) +
              " closed by the home, longest from reset to the end of the waiting transaction " +
              std::to_string(plan.longest_close) + " cycles";
