@@ -8,6 +8,13 @@ namespace {
 
 enum Channel { kReq = 0, kSrsp = 1, kWdat = 2 };
 
+// every MSHR keeps its own CompAck, so no grant waits on a stalled m_srsp below this many owed
+constexpr int kCompAckSlots = kMshrs;
+
+// Longer than any refusal stretch that a test configures, so only an L2 side that waits for the
+// block to take a snoop or grant before it takes the block's response or beat reaches it.
+constexpr int kMutualRefusalLimit = 1000;
+
 const char* txn_name(HomeTxn::Type type) {
   switch (type) {
     case HomeTxn::Type::ReadShared: return "ReadShared";
@@ -42,6 +49,30 @@ uint64_t Home::latency() { return static_cast<uint64_t>(rng.range(config.min_lat
 void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
   Port& port = ports[core];
   if (port.in_reset) return;
+
+  // obligations of each side towards the other
+  bool srsp_refused = top->m_srsp_valid && !port.srsp_ready;
+  bool wdat_refused = top->m_wdat_valid && !port.wdat_ready;
+  bool grant_offered = port.rdat_valid || (port.rsp_valid && port.rsp.front().opcode == 0);
+  bool grant_refused =
+      (port.rdat_valid && !top->m_rdat_ready) || (port.rsp_valid && port.rsp.front().opcode == 0 && !top->m_rsp_ready);
+  bool inbound_refused = grant_refused || (port.rsp_valid && !top->m_rsp_ready) || (port.snp_valid && !top->m_snp_ready);
+  port.srsp_refusal = srsp_refused && inbound_refused ? port.srsp_refusal + 1 : 0;
+  port.wdat_refusal = wdat_refused && inbound_refused ? port.wdat_refusal + 1 : 0;
+  if (port.srsp_refusal == kMutualRefusalLimit || port.wdat_refusal == kMutualRefusalLimit)
+    harness->fail(who(core) + "the L2 side refused " + (port.srsp_refusal == kMutualRefusalLimit ? "m_srsp" : "m_wdat") + " for " +
+                  std::to_string(kMutualRefusalLimit) +
+                  " cycles while the block refused a snoop, a response or a data beat, so it waits on the block");
+  if (srsp_refused && grant_offered) {
+    int owed = 0;
+    for (auto& entry : port.txns)
+      if (entry.second.granted) owed++;
+    harness->cover["grant offered with m_srsp stalled"]++;
+    if (grant_refused) harness->cover["grant refused with m_srsp stalled and " + std::to_string(owed) + " CompAcks owed"]++;
+    if (grant_refused && owed < kCompAckSlots)
+      harness->fail(who(core) + "grant refused while m_srsp is stalled and only " + std::to_string(owed) + " of " +
+                    std::to_string(kCompAckSlots) + " CompAck slots are taken");
+  }
 
   // requests
   bool req_valid = top->m_req_valid;
@@ -779,6 +810,9 @@ void Home::block_reset(int core, uint64_t cycle) {
     port.inbound.pop_front();
     deliver(core, msg, cycle);
   }
+  std::set<int> beats_owed;
+  for (auto& entry : port.txns)
+    if (entry.second.opcode == 4 && entry.second.go_ahead) beats_owed.insert(entry.first);
   port.rsp.clear();
   port.rdat.clear();
   port.snp.clear();
@@ -786,6 +820,7 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.rsp_valid = port.rdat_valid = port.snp_valid = false;
   port.req_hold = port.srsp_hold = port.wdat_hold = false;
   port.wdat_beat = 0;
+  port.srsp_refusal = port.wdat_refusal = 0;
   port.txns.clear();
   port.installed.clear();
   port.present_at_grant.clear();
@@ -794,17 +829,22 @@ void Home::block_reset(int core, uint64_t cycle) {
   port.granted_state.clear();
   port.in_reset = true;
 
-  // unanswered snoops count as SnpResp I
+  // Unanswered snoops count as SnpResp I. A snoop whose SnpRespData was taken before all of its data
+  // closes the same way, without data, because the block will never send the rest.
   std::vector<int> open;
   for (auto& entry : port.snoops) open.push_back(entry.first);
   for (int sid : open) {
     SnoopRec& snoop = port.snoops[sid];
+    if (snoop.responded && snoop.transfer_opcode == 1) {
+      reset_snoops_without_data++;
+      harness->cover["snoop with data owed closed at a block reset"]++;
+    }
     snoop.resp_opcode = 0;
     snoop.resp_state = 0;
     snoop_done(core, sid, cycle);
   }
 
-  // requests of the block end without a response
+  // requests of the block end without a response, and a write-back owing beats ends as cancelled
   std::vector<int> keys;
   for (auto& entry : txns)
     if (entry.second.core == core) keys.push_back(entry.first);
@@ -817,6 +857,10 @@ void Home::block_reset(int core, uint64_t cycle) {
       entry.waiting.erase(std::remove(entry.waiting.begin(), entry.waiting.end(), key), entry.waiting.end());
       txns.erase(it);
       continue;
+    }
+    if (txn.type == HomeTxn::Type::WriteBack && txn.waiting_data && beats_owed.count(txn.id)) {
+      reset_writebacks_cancelled++;
+      harness->cover["write-back with data owed cancelled at a block reset"]++;
     }
     txn.aborted = true;
     txn.waiting_ack = false;
