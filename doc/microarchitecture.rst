@@ -517,24 +517,288 @@ busy. Cover points record the exception fill, a pass-over and a revisit.
 Snoop handling
 --------------
 
-``hsb_snp`` accepts snoops by the fixed rule (at most three in any four
-cycles, none while ``mshr_snp_obq_high``), queues them, and sends them into
-the pipeline. A new snoop waits behind at most one replayed snoop. On park it
-stores the snoop in a free slot (``GROUP_LINES`` slots). On
-``grp_l1_unlock`` every parked snoop becomes ready to replay; a replay goes in
-with ``snp_l1_replay`` and its slot, and its slot is freed on its result.
-``snp_park_empty`` is high when no slot is used and no replay is pending;
-``hsb_grp`` starts a lock phase or an AMO only then. ``hsb_snp`` owns
-``m_srsp``. Snoop responses go first, and a CompAck from ``hsb_mshr``
-(``mshr_snp_ack_*``) goes when no response is queued. A waiting CompAck may
-also go ahead of queued responses, but at most once in 16 cycles, so it adds
-at most one cycle to the answer time of any snoop. Without that turn a
-response queue held up by ``m_srsp_ready`` never empties under a snoop storm,
-the CompAck waits, and meanwhile the home keeps the line serialized and the
-MSHR stays busy, which stretched the drain of a change by hundreds of cycles.
-A response or CompAck that is offered stays on the channel until it is
-taken.
+``hsb_snp`` accepts snoops by the rule in the next section, queues them, and
+sends them into the pipeline. Queued snoops go first, and a replay is issued
+only into an empty input queue. On park it stores the snoop in a free slot
+(``GROUP_LINES`` slots). On ``grp_l1_unlock`` every parked snoop becomes ready
+to replay; a replay goes in with ``snp_l1_replay`` and its slot, and its slot
+is freed on its result. ``snp_park_empty`` is high when no slot is used and no
+replay is pending; ``hsb_grp`` starts a lock phase or an AMO only then.
+``hsb_snp`` owns ``m_srsp``. Snoop responses go first, and a CompAck from
+``hsb_mshr`` (``mshr_snp_ack_*``) goes when no response is queued. A waiting
+CompAck may also go ahead of queued responses, but at most once in 16
+counted cycles (defined below). Without that turn a response queue held up by
+``m_srsp_ready`` never empties under a snoop storm, the CompAck waits, and
+meanwhile the home keeps the line serialized and the MSHR stays busy, which
+stretched the drain of a change by hundreds of cycles. A response or CompAck
+that is offered stays on the channel until it is taken.
 ``hsb_snp`` also registers the notices onto ``s_notice_*``.
+
+Snoop acceptance and outbound order
+-----------------------------------
+
+``hsb_snp`` charges every snoop that it lets into the pipeline: a new snoop
+when it is accepted, and a parked snoop in the first cycle that its replay is
+offered to the pipeline. A charged snoop is taken to owe a response and two
+data beats until its result in M2 shows that it sends no data. Each channel
+has its own horizon, a bound on the cycles in which everything owed on it
+leaves. The data horizon counts every cycle except those in which ``m_wdat``
+refuses a transfer while a beat is owed, and the response horizon every cycle
+except those in which ``m_srsp`` refuses one while a response is owed. A
+snoop that still waits on a channel counts no more cycles there than that
+channel's horizon, because each cycle that the interface specification leaves
+out of its answer time is also left out of the horizon. Both horizons are
+cleared when nothing is owed on their channel.
+
+Latencies
+~~~~~~~~~
+
+The rule rests on these latencies, counted from the acceptance cycle. A fill
+in M1 holds M0 for one cycle, which gives the second figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles after acceptance
+   * - snoop enters M0
+     - 1 or 2
+   * - result in M2, response queued
+     - 3 or 4
+   * - response offered on ``m_srsp``
+     - 4 or 5
+   * - line in the outbound queue (M3, or M1 when a write-back buffer
+       supplies it)
+     - 4 or 5 at the latest
+   * - line loaded into the output stage
+     - 5 or 6
+   * - last beat offered on ``m_wdat``
+     - 7 or 8
+
+A snoop with nothing ahead of it is therefore answered in at most 8 cycles,
+and a response without data in at most 5.
+
+Acceptance rule
+~~~~~~~~~~~~~~~
+
+``m_snp_ready`` is high when all of these hold:
+
+* fewer than three snoops were accepted in the previous three cycles;
+* ``mshr_snp_obq_high`` is low and the input queue has room;
+* no parked snoop is waiting to replay;
+* ``H + c <= 12``, where ``H`` is the data horizon below and the line cost
+  ``c`` is 4 while a write-back is sending (``mshr_snp_wb_busy``: a
+  write-back buffer offers its data to the outbound queue or a write-back
+  beat sits in the output stage) and 2 otherwise;
+* ``max(rsp_horizon_reg, 4) + 1 + 2 <= 12``, the 2 being the CompAcks that
+  may pass a queued response;
+* if a charged snoop has no result yet, the last charge left room for two
+  more beats (its ``H + c`` was at most 10).
+
+A replay has no answer limit of its own, and its line queues behind every
+line charged before it, so it only needs room. It is offered into an empty
+input queue when ``mshr_snp_obq_high`` is low, at most 10 beats and fewer
+than 8 responses are owed, fewer than 8 snoops are without a result and the
+pass check below holds. New snoops must also meet these conditions.
+Every check reads registers and ``mshr_snp_wb_busy`` only, so ``m_snp_ready``
+never depends on ``m_srsp_ready`` or ``m_wdat_ready``.
+
+The data horizon is ``H = max(resolved_horizon_reg, 6) + pending_cost_reg``.
+``pending_cost_reg`` sums the line costs of the charged snoops without a
+result, whose lines arrive at most 5 cycles after their charge plus one cycle
+for each snoop queued ahead, which the sum already covers. When a result
+shows data, that snoop's cost moves from ``pending_cost_reg`` to
+``resolved_horizon_reg``, which becomes ``max(r, 2) + c`` because the line is
+queued within a cycle of the result. A result without data only takes its
+cost off ``pending_cost_reg``, so a clean snoop gives back all of its charge.
+Neither step raises ``H``. On a charge ``rsp_horizon_reg`` becomes
+``max(r, 4) + 1``. Here ``r`` is the register after this cycle's decrement.
+
+The bound holds because the outbound queue is work conserving. From the cycle
+after a line enters the queue, the output stage sends one beat in every
+counted cycle until that line has left. The last owed beat therefore leaves
+within the largest, over the owed lines, of the line's arrival plus one, plus
+the beats of that line and of every line that arrives after it, plus the
+write-back beats that may pass them. Taking each arrival at its latest
+(acceptance plus 5) gives the recurrence above, and the new snoop's own term
+is ``6 + c``. The bound never assumes that earlier lines leave before a later
+one arrives. A queue that idles while the snoops ahead are still in the
+pipeline, and then receives their lines in a burst, is covered by the term
+of the first line of the burst.
+
+A line that a write-back buffer supplies enters the queue in M1, while the
+snoop issued just before it is in M2, so it can pass that snoop's line. The
+earlier snoop then leaves at most two beats later than its own bound, which
+the last condition of the rule leaves room for. Only the next snoop in the
+pipeline can pass a line this way.
+
+Data-channel arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A started line, snoop or write-back, always finishes before another begins.
+Snoop lines otherwise go first, and a waiting write-back takes the turn after
+each snoop line, as long as no queued snoop line has been passed by a
+write-back yet. ``passed_reg`` in ``hsb_mshr_obq`` counts the queued lines
+that a write-back has gone ahead of: it is loaded with the queue count in
+every cycle in which a write-back beat is loaded or waits in the output
+stage, and it counts down as those lines leave. At most two write-back beats
+therefore go ahead of any snoop line, which is what a line cost of 4 keeps
+room for. Under a snoop storm the walk still gets one line for every snoop
+line, or for every group of snoop lines queued together.
+
+A snoop charged with a line cost of 2 has no write-back sending that could
+pass it.
+``hsb_snp`` then raises ``snp_mshr_wb_hold`` for 12 cycles of the data
+horizon, or until
+no beat is owed, and no new write-back starts meanwhile. A write-back that
+gets its go-ahead in that time waits for the hold, and while it waits every
+charge costs 4, so it starts within 12 cycles of the data horizon.
+
+Responses and CompAcks
+~~~~~~~~~~~~~~~~~~~~~~
+
+Responses leave in pipeline order, one in every counted cycle that
+``m_srsp`` is free of a CompAck. The CompAck gap counts only the cycles of the
+response horizon, so besides one CompAck that was offered and refused before a response was
+queued behind it, at most one CompAck passes a response within its 12
+cycles.
+
+Grants never wait for the response channel. ``m_rsp_ready`` and
+``m_rdat_ready`` are tied high, a fill enters the maintenance pipeline
+without looking at ``m_srsp``, and each MSHR keeps its own CompAck until
+``hsb_snp`` sends it. Up to ``MSHRS`` CompAcks (16 in the large build, 8 in
+the small) can therefore wait while ``m_srsp`` is stalled, and no grant or
+fill waits on them. Only new requests wait, for an MSHR to free.
+
+Replays after an unlock
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_snp_ready`` is low while any parked snoop waits to replay, so replays of
+the parking buffer always go ahead of new snoops and the buffer empties under
+any snoop traffic. With the outbound channels ready, every cycle is counted.
+Replays are limited only by room, so with the channels ready they go one
+every two cycles, or one every four when a write-back line follows every
+snoop line. A new snoop then waits until ``H + c`` is 12 or less again. Worked
+from the arithmetic of the rule, with one beat a cycle, the horizon at its
+largest when the unlock comes and every parked snoop owing data, a snoop that
+reaches the port in the unlock cycle waits 62 cycles in the large build and
+30 in the small when a write-back is in flight, and 29 and 15 when none is.
+
+Worked case
+~~~~~~~~~~~
+
+Dirty snoops are offered at cycles 0, 1, 2, 4, 5, 6, 8, 9 and 10, the
+outbound channels are ready, no fill holds M0 and no write-back is in flight
+(line cost 2). The rule accepts them as below. Snoops that are not accepted
+wait at the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offered
+     - accepted
+     - charged bound
+     - last beat
+     - answer
+   * - 0
+     - 0
+     - 8
+     - 7
+     - 7
+   * - 1
+     - 1
+     - 10
+     - 9
+     - 8
+   * - 2
+     - 2
+     - 12
+     - 11
+     - 9
+   * - 4
+     - 6
+     - 8
+     - 13
+     - 7
+   * - 5
+     - 7
+     - 10
+     - 15
+     - 8
+   * - 6
+     - 8
+     - 12
+     - 17
+     - 9
+   * - 8
+     - 12
+     - 8
+     - 19
+     - 7
+   * - 9
+     - 13
+     - 10
+     - 21
+     - 8
+   * - 10
+     - 14
+     - 12
+     - 23
+     - 9
+
+The snoop offered at 4 is held at cycles 4 and 5 because the one accepted at
+2 has no result yet and its bound of 12 leaves no room for a line that could
+pass it. With a write-back in flight (line cost 4) the same snoops are
+accepted at cycles 0, 4, 8 and so on, one every 4 cycles, each with a bound
+of 10.
+
+Outbound queue depth
+~~~~~~~~~~~~~~~~~~~~
+
+``H`` never exceeds 12 and every owed beat needs its own cycle of the data
+horizon, so at most 12 beats, or 6 lines, are owed at once. The outbound
+queue has ``OBQ_LINES`` lines, a parameter of ``hsb_mshr`` that is 6 by
+default (3,072 data flops, half the former 12 lines). The threshold of
+``mshr_snp_obq_high`` stays at 8 beats. The bound checkers assert that the
+queue never overflows, that ``owed_beats_reg`` never exceeds ``H``, that no
+charge exceeds 12 and that no snoop line is passed by more than two
+write-back beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - module
+     - contents
+   * - ``resolved_horizon_reg``
+     - ``hsb_snp``
+     - data horizon of the snoops with data that have their result
+   * - ``pending_cost_reg``
+     - ``hsb_snp``
+     - line costs of the charged snoops without a result
+   * - ``pending_wide_reg``
+     - ``hsb_snp``
+     - one bit per snoop without a result, in charge order, set for a line
+       cost of 4
+   * - ``rsp_horizon_reg``
+     - ``hsb_snp``
+     - response horizon, at most 10
+   * - ``owed_beats_reg``
+     - ``hsb_snp``
+     - two beats per charged snoop without a result, plus the beats still
+       owed by snoops with data
+   * - ``pending_reg``
+     - ``hsb_snp``
+     - charged snoops without a result
+   * - ``last_cost_reg``
+     - ``hsb_snp``
+     - ``H + c`` of the last charge, for the pass check
+   * - ``hold_reg``
+     - ``hsb_snp``
+     - cycles of the data horizon left in which no new write-back may start
+   * - ``passed_reg``
+     - ``hsb_mshr_obq``
+     - queued snoop lines already passed by a write-back
 
 MSHRs and write-back buffers
 ----------------------------
@@ -565,11 +829,9 @@ the fill until it has installed, so a lock phase never waits on a write-back
 that waits for another hart's completion.
 
 ``hsb_mshr`` owns the outbound data queue. Snoop data (from ``l1_rdata`` or a
-write-back buffer) goes before write-back data, except that a write-back that
-is waiting when a snoop line has been sent goes next, so write-backs get at
-least half of the beats under a snoop storm. The two beats of a line are never
-split. ``mshr_snp_obq_high`` is high while the queue holds more than its
-threshold, chosen so that every accepted snoop still fits.
+write-back buffer) and write-back data share it as described in "Snoop
+acceptance and outbound order". The two beats of a line are never split.
+``mshr_snp_obq_high`` is high while the queue holds more than 8 beats.
 
 Group sequencer
 ---------------

@@ -8,7 +8,8 @@ module hsb_mshr #(
     parameter WB_BUFFERS    = 8,
     parameter LOAD_ID_BITS  = 8,
     parameter SNOOP_ID_BITS = 8,
-    parameter TXN_ID_BITS   = 6
+    parameter TXN_ID_BITS   = 6,
+    parameter OBQ_LINES     = 6
 ) (
     input wire clk,
     input wire rst,
@@ -91,6 +92,10 @@ module hsb_mshr #(
     output wire [TXN_ID_BITS-1:0] mshr_snp_ack_id,
     input  wire                   snp_mshr_ack_ready,
     output wire                   mshr_snp_obq_high,
+    output wire                   mshr_snp_beat,
+    output wire                   mshr_snp_wdat_stall,
+    output wire                   mshr_snp_wb_busy,
+    input  wire                   snp_mshr_wb_hold,
 
     // l2 requests
     output wire                           m_req_valid,
@@ -135,7 +140,6 @@ module hsb_mshr #(
   localparam KIND_BITS = 3;
   localparam CANDIDATES = MSHRS + WB_BUFFERS;
   localparam CANDIDATE_BITS = $clog2(CANDIDATES);
-  localparam OBQ_LINES = 12;
   localparam OBQ_THRESHOLD = 8;
   localparam [MSHR_ID_BITS-1:0] ORDERED = {MSHR_ID_BITS{1'b1}};
   localparam [WB_IDX_BITS-1:0] WB_RESERVED = {WB_IDX_BITS{1'b1}};
@@ -677,6 +681,7 @@ module hsb_mshr #(
   assign mshr_wb_line  = wb_line;
 
   // outbound data
+  wire obq_wb_busy;
   wire snoop_data = l1_rdata_valid && (l1_rdata_dest == `HSB_RDST_SNOOP);
 
   hsb_mshr_obq #(
@@ -700,6 +705,8 @@ module hsb_mshr #(
       .wb_end       (wb_end),
       .wb_end_id    (wb_end_id),
       .high         (mshr_snp_obq_high),
+      .wb_hold      (snp_mshr_wb_hold),
+      .wb_busy      (obq_wb_busy),
       .m_wdat_valid (m_wdat_valid),
       .m_wdat_ready (m_wdat_ready),
       .m_wdat_kind  (m_wdat_kind),
@@ -708,5 +715,9 @@ module hsb_mshr #(
       .m_wdat_last  (m_wdat_last),
       .m_wdat_data  (m_wdat_data)
   );
+
+  assign mshr_snp_beat = m_wdat_valid && m_wdat_ready && (m_wdat_kind == `HSB_WDAT_SNOOP);
+  assign mshr_snp_wdat_stall = m_wdat_valid && !m_wdat_ready;
+  assign mshr_snp_wb_busy = send_valid || obq_wb_busy;
 
 endmodule

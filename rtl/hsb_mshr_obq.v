@@ -21,6 +21,8 @@ module hsb_mshr_obq #(
     output wire                           wb_end,
     output wire [      SNOOP_ID_BITS-1:0] wb_end_id,
     output wire                           high,
+    input  wire                           wb_hold,
+    output wire                           wb_busy,
     output wire                           m_wdat_valid,
     input  wire                           m_wdat_ready,
     output wire                           m_wdat_kind,
@@ -41,6 +43,7 @@ module hsb_mshr_obq #(
   reg  [               INDEX_BITS-1:0] tail_reg;
   reg  [               COUNT_BITS-1:0] count_reg;
   reg                                  half_reg;
+  reg  [               COUNT_BITS-1:0] passed_reg;
   reg  [      LINES*SNOOP_ID_BITS-1:0] id_reg;
   reg  [LINES*`HSB_LINE_DATA_BITS-1:0] data_reg;
   wire [               INDEX_BITS-1:0] tail_plus_one;
@@ -54,6 +57,9 @@ module hsb_mshr_obq #(
   reg                                  wb_cancel_reg;
   reg                                  wb_turn_reg;
   wire                                 wb_first;
+  wire                                 wb_start;
+  wire                                 wb_passing;
+  wire [               COUNT_BITS-1:0] count_next;
 
   // output stage
   reg                                  out_valid_reg;
@@ -83,9 +89,14 @@ module hsb_mshr_obq #(
   assign load = !out_valid_reg || m_wdat_ready;
 
   // A started write-back finishes first so that beats never interleave. Snoop data then goes
-  // ahead of a new write-back, except that a waiting write-back gets the turn after each snoop
-  // line, so that a walk keeps draining under a snoop storm.
-  assign wb_first = wb_turn_reg && wb_valid && !half_reg;
+  // ahead of a new write-back, except that a waiting write-back gets the turn after a snoop
+  // line, so that a walk keeps draining under a snoop storm. passed_reg counts the head lines
+  // that a write-back has already gone ahead of, and no second write-back may pass them, so at
+  // most two write-back beats ever go ahead of a queued snoop line.
+  assign wb_first = wb_turn_reg && wb_valid && !wb_hold && !half_reg &&
+      passed_reg == {COUNT_BITS{1'b0}};
+  assign wb_start = wb_valid && !wb_hold;
+  assign wb_busy = wb_half_reg || (out_valid_reg && out_kind_reg == `HSB_WDAT_WRITE_BACK);
 
   always @* begin
     pop     = 1'b0;
@@ -125,7 +136,7 @@ module hsb_mshr_obq #(
         out_last_reg   <= half_reg;
         half_reg       <= !half_reg;
         wb_turn_reg    <= half_reg;
-      end else if (wb_valid) begin
+      end else if (wb_start) begin
         out_valid_reg  <= 1'b1;
         out_kind_reg   <= `HSB_WDAT_WRITE_BACK;
         out_id_reg     <= wb_id;
@@ -168,8 +179,23 @@ module hsb_mshr_obq #(
       end else if (push_a_valid || push_b_valid) begin
         tail_reg <= tail_plus_one;
       end
-      count_reg <= count_reg + {{(COUNT_BITS - 1) {1'b0}}, push_a_valid}
-          + {{(COUNT_BITS - 1) {1'b0}}, push_b_valid} - {{(COUNT_BITS - 1) {1'b0}}, pop};
+      count_reg <= count_next;
+    end
+  end
+
+  // lines passed by a write-back
+  assign count_next = count_reg + {{(COUNT_BITS - 1) {1'b0}}, push_a_valid}
+      + {{(COUNT_BITS - 1) {1'b0}}, push_b_valid} - {{(COUNT_BITS - 1) {1'b0}}, pop};
+  assign wb_passing = wb_busy || (load && wb_start && !pop &&
+      (count_reg == {COUNT_BITS{1'b0}} || wb_first));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      passed_reg <= {COUNT_BITS{1'b0}};
+    end else if (wb_passing) begin
+      passed_reg <= count_next;
+    end else if (pop && passed_reg != {COUNT_BITS{1'b0}}) begin
+      passed_reg <= passed_reg - 1'b1;
     end
   end
 

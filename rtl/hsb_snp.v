@@ -51,6 +51,12 @@ module hsb_snp #(
     output wire                   snp_mshr_ack_ready,
     input  wire                   mshr_snp_obq_high,
 
+    // outbound data channel seen from the mshr side
+    input  wire mshr_snp_beat,
+    input  wire mshr_snp_wdat_stall,
+    input  wire mshr_snp_wb_busy,
+    output wire snp_mshr_wb_hold,
+
     // notices
     input  wire                           l1_notice_valid,
     input  wire [`HSB_LINE_ADDR_BITS-1:0] l1_notice_line,
@@ -67,10 +73,21 @@ module hsb_snp #(
   localparam SLOT_BITS = $clog2(GROUP_LINES);
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_PTR_BITS = 2;
-  localparam SNOOP_LIMIT = 8;
   localparam LIMIT_BITS = 4;
-  localparam RSP_DEPTH = SNOOP_LIMIT;
+  localparam RSP_DEPTH = 8;
   localparam RSP_PTR_BITS = 3;
+  localparam BEAT_BITS = 5;
+  localparam HORIZON_BITS = 6;
+  localparam [HORIZON_BITS-1:0] ANSWER_LIMIT = 6'd12;
+  localparam [HORIZON_BITS-1:0] DATA_ARRIVAL = 6'd6;
+  localparam [HORIZON_BITS-1:0] RESOLVED_ARRIVAL = 6'd2;
+  localparam PENDING_MAX = 8;
+  localparam [HORIZON_BITS-1:0] BEAT_COST = 6'd2;
+  localparam [HORIZON_BITS-1:0] LINE_COST = 6'd4;
+  localparam [HORIZON_BITS-1:0] RSP_ARRIVAL = 6'd4;
+  localparam [HORIZON_BITS-1:0] ACK_PASSES = 6'd2;
+  localparam [BEAT_BITS-1:0] OWED_ROOM = 5'd10;
+  localparam [HORIZON_BITS-1:0] OVERTAKE_LIMIT = ANSWER_LIMIT - BEAT_COST;
   localparam GAP_BITS = 4;
   localparam [GAP_BITS-1:0] ACK_GAP = {GAP_BITS{1'b1}};
 
@@ -86,10 +103,13 @@ module hsb_snp #(
   reg     [             2:0] accept_history_reg;
   reg     [QUEUE_PTR_BITS:0] queue_count_reg;
   reg     [  LIMIT_BITS-1:0] outstanding_reg;
+  wire                       fit;
+  wire                       replay_fit;
+  wire                       replay_waiting;
   wire                       accept;
 
   assign m_snp_ready = !(&accept_history_reg) && !mshr_snp_obq_high &&
-      queue_count_reg != QUEUE_DEPTH && outstanding_reg < SNOOP_LIMIT;
+      queue_count_reg != QUEUE_DEPTH && !replay_waiting && fit;
   assign accept = m_snp_valid && m_snp_ready;
 
   always @(posedge clk) begin
@@ -163,7 +183,6 @@ module hsb_snp #(
   reg                  issue_hold_reg;
   reg                  issue_hold_replay_reg;
   reg  [SLOT_BITS-1:0] issue_hold_slot_reg;
-  reg                  last_replay_reg;
   wire                 queue_any;
   wire                 replay_allowed;
   wire                 issue_replay;
@@ -172,12 +191,15 @@ module hsb_snp #(
   wire                 replay_fire;
   wire                 replay_start;
 
+  // Queued snoops go first and a replay only into an empty queue. New snoops are held at the
+  // port while a replay waits, so the parking buffer empties under any snoop traffic. A replay
+  // has no answer limit and its line queues behind every earlier one, so it only needs room.
   assign queue_any = queue_count_reg != 0;
-  assign replay_allowed = replay_any && !mshr_snp_obq_high && outstanding_reg < SNOOP_LIMIT - 1;
+  assign replay_waiting = replay_any;
+  assign replay_allowed = replay_any && !queue_any && !mshr_snp_obq_high && replay_fit;
 
   // a presented snoop holds until taken, even if the choice inputs change meanwhile
-  assign issue_replay = issue_hold_reg ? issue_hold_replay_reg :
-      replay_allowed && (!queue_any || !last_replay_reg);
+  assign issue_replay = issue_hold_reg ? issue_hold_replay_reg : replay_allowed;
   assign issue_slot = issue_hold_reg ? issue_hold_slot_reg : replay_slot;
 
   assign snp_l1_valid = !rst && (issue_hold_reg || queue_any || replay_allowed);
@@ -191,8 +213,8 @@ module hsb_snp #(
   assign replay_fire = issue_fire && issue_replay;
   assign queue_pop = issue_fire && !issue_replay;
 
-  // a replay counts as outstanding from its first cycle on the port, because a held one goes
-  // in whatever the count has become
+  // a replay is charged from its first cycle on the port, because a held one goes in whatever
+  // the owed work has become
   assign replay_start = snp_l1_valid && issue_replay && !issue_hold_reg;
 
   always @(posedge clk) begin
@@ -200,12 +222,10 @@ module hsb_snp #(
       issue_hold_reg        <= 1'b0;
       issue_hold_replay_reg <= 1'b0;
       issue_hold_slot_reg   <= {SLOT_BITS{1'b0}};
-      last_replay_reg       <= 1'b0;
     end else begin
       issue_hold_reg        <= snp_l1_valid && !l1_snp_ready;
       issue_hold_replay_reg <= issue_replay;
       issue_hold_slot_reg   <= issue_slot;
-      if (issue_fire) last_replay_reg <= issue_replay;
     end
   end
 
@@ -304,6 +324,123 @@ module hsb_snp #(
           {{(LIMIT_BITS - 1) {1'b0}}, result_park || result_error};
   end
 
+  // Owed work. Every charged snoop (accepted, or a replay on the port) owes a response and two
+  // beats until its result shows that it sends no data. The data horizon is the sum of the line
+  // costs of the snoops without a result, on top of the later of their arrival bound and
+  // resolved_horizon_reg, which bounds the beats of the snoops with data. It counts only cycles
+  // in which m_wdat refuses no transfer while a beat is owed. rsp_horizon_reg does the same for
+  // the owed responses on m_srsp. A snoop that waits on a channel counts no more cycles than
+  // that channel's horizon does.
+  reg  [   BEAT_BITS-1:0] owed_beats_reg;
+  reg  [  LIMIT_BITS-1:0] pending_reg;
+  reg  [ PENDING_MAX-1:0] pending_wide_reg;
+  reg  [HORIZON_BITS-1:0] pending_cost_reg;
+  reg  [HORIZON_BITS-1:0] resolved_horizon_reg;
+  reg  [HORIZON_BITS-1:0] rsp_horizon_reg;
+  reg  [HORIZON_BITS-1:0] last_cost_reg;
+  reg  [HORIZON_BITS-1:0] hold_reg;
+  reg  [ PENDING_MAX-1:0] pending_wide_next;
+  wire                    charge;
+  wire                    result_dataless;
+  wire                    result_cost_wide;
+  wire                    data_tick;
+  wire                    rsp_tick;
+  wire [HORIZON_BITS-1:0] line_cost;
+  wire [HORIZON_BITS-1:0] result_cost;
+  wire [HORIZON_BITS-1:0] resolved_dec;
+  wire [HORIZON_BITS-1:0] resolved_start;
+  wire [HORIZON_BITS-1:0] rsp_horizon_dec;
+  wire [  HORIZON_BITS:0] data_horizon;
+  wire [  HORIZON_BITS:0] data_cost;
+  wire [HORIZON_BITS-1:0] rsp_start;
+  wire [HORIZON_BITS-1:0] rsp_cost;
+  wire [  LIMIT_BITS-1:0] pending_after;
+  wire                    overtake_ok;
+
+  assign charge = accept || replay_start;
+  assign result_dataless = l1_snp_res_valid &&
+      (l1_snp_res_action != `HSB_SACT_RESP_DATA || result_error);
+  assign data_tick = !(mshr_snp_wdat_stall && owed_beats_reg != 0);
+  assign rsp_tick = !(m_srsp_valid && !m_srsp_ready && outstanding_reg != 0);
+
+  // A snoop charged while a write-back is in flight keeps room for the two write-back beats
+  // that may pass its line. One charged without it holds back every new write-back until its
+  // answer is due.
+  assign line_cost = mshr_snp_wb_busy ? LINE_COST : BEAT_COST;
+  assign snp_mshr_wb_hold = hold_reg != 0;
+
+  // the check reads no ready input, so m_snp_ready never depends on another channel
+  // one more bit, so that a sum never wraps below the limit
+  assign data_horizon = {1'b0, resolved_horizon_reg > DATA_ARRIVAL ? resolved_horizon_reg :
+      DATA_ARRIVAL} + {1'b0, pending_cost_reg};
+  assign data_cost = data_horizon + {1'b0, line_cost};
+  assign rsp_start = rsp_horizon_reg > RSP_ARRIVAL ? rsp_horizon_reg : RSP_ARRIVAL;
+  assign rsp_cost = rsp_start + 1'b1;
+
+  // A line answered from a write-back buffer is queued in M1 and can pass the line of the
+  // snoop just ahead of it, so that snoop must have kept room for two more beats.
+  assign overtake_ok = pending_reg == 0 || last_cost_reg <= OVERTAKE_LIMIT;
+
+  assign replay_fit = overtake_ok && outstanding_reg < RSP_DEPTH &&
+      owed_beats_reg <= OWED_ROOM && pending_reg < PENDING_MAX;
+  assign fit = data_cost <= {1'b0, ANSWER_LIMIT} && rsp_cost + ACK_PASSES <= ANSWER_LIMIT && replay_fit;
+
+  // results come back in charge order, the oldest cost in bit 0
+  assign result_cost_wide = pending_wide_reg[0];
+  assign result_cost = result_cost_wide ? LINE_COST : BEAT_COST;
+  assign pending_after = pending_reg - {{(LIMIT_BITS - 1) {1'b0}}, l1_snp_res_valid};
+
+  always @(*) begin
+    pending_wide_next = l1_snp_res_valid ? pending_wide_reg >> 1 : pending_wide_reg;
+    for (index = 0; index < PENDING_MAX; index = index + 1)
+    if (charge && pending_after == index[LIMIT_BITS-1:0])
+      pending_wide_next[index] = line_cost == LINE_COST;
+  end
+
+  // A resolved line is queued within a cycle of its result.
+  assign resolved_dec = owed_beats_reg == {pending_reg, 1'b0} ? {HORIZON_BITS{1'b0}} :
+      data_tick && resolved_horizon_reg != 0 ? resolved_horizon_reg - 1'b1 : resolved_horizon_reg;
+  assign resolved_start = resolved_dec > RESOLVED_ARRIVAL ? resolved_dec : RESOLVED_ARRIVAL;
+
+  assign rsp_horizon_dec = outstanding_reg == 0 ? {HORIZON_BITS{1'b0}} :
+      rsp_tick && rsp_horizon_reg != 0 ? rsp_horizon_reg - 1'b1 : rsp_horizon_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      owed_beats_reg       <= {BEAT_BITS{1'b0}};
+      pending_reg          <= {LIMIT_BITS{1'b0}};
+      pending_wide_reg     <= {PENDING_MAX{1'b0}};
+      pending_cost_reg     <= {HORIZON_BITS{1'b0}};
+      resolved_horizon_reg <= {HORIZON_BITS{1'b0}};
+      rsp_horizon_reg      <= {HORIZON_BITS{1'b0}};
+      last_cost_reg        <= {HORIZON_BITS{1'b0}};
+      hold_reg             <= {HORIZON_BITS{1'b0}};
+    end else begin
+      owed_beats_reg <= owed_beats_reg + {{(BEAT_BITS - 2) {1'b0}}, charge, 1'b0} -
+          {{(BEAT_BITS - 2) {1'b0}}, result_dataless, 1'b0} -
+          {{(BEAT_BITS - 1) {1'b0}}, mshr_snp_beat};
+      pending_reg <= pending_after + {{(LIMIT_BITS - 1) {1'b0}}, charge};
+      pending_wide_reg <= pending_wide_next;
+      pending_cost_reg <= pending_cost_reg + (charge ? line_cost : {HORIZON_BITS{1'b0}}) -
+          (l1_snp_res_valid ? result_cost : {HORIZON_BITS{1'b0}});
+
+      if (l1_snp_res_valid && !result_dataless)
+        resolved_horizon_reg <= resolved_start + result_cost;
+      else resolved_horizon_reg <= resolved_dec;
+
+      if (charge) begin
+        rsp_horizon_reg <= (rsp_horizon_dec > RSP_ARRIVAL ? rsp_horizon_dec : RSP_ARRIVAL) + 1'b1;
+        last_cost_reg   <= data_cost[HORIZON_BITS-1:0];
+      end else begin
+        rsp_horizon_reg <= rsp_horizon_dec;
+      end
+
+      if (charge && !mshr_snp_wb_busy) hold_reg <= ANSWER_LIMIT;
+      else if (owed_beats_reg == 0) hold_reg <= {HORIZON_BITS{1'b0}};
+      else if (data_tick && hold_reg != 0) hold_reg <= hold_reg - 1'b1;
+    end
+  end
+
   // response channel
   reg                      ack_hold_reg;
   reg                      rsp_hold_reg;
@@ -320,9 +457,10 @@ module hsb_snp #(
   endgenerate
 
   // A compack that was shown and not taken stays ahead of later responses. A waiting compack
-  // may also go ahead of queued responses at most once in 16 cycles, because under backpressure
+  // may also go ahead of queued responses once in 16 counted cycles, because under backpressure
   // the response queue may never empty, and the home keeps the line and the mshr stays busy
-  // until the compack arrives. The gap keeps the delay to any snoop answer to one cycle.
+  // until the compack arrives. The gap runs only in cycles that m_srsp refuses nothing while a
+  // response is owed, so at most two compacks pass any snoop response.
   wire ack_turn = ack_gap_reg == {GAP_BITS{1'b0}} && !rsp_hold_reg;
   assign ack_select = (ack_hold_reg && mshr_snp_ack_valid)
       || (ack_turn && mshr_snp_ack_valid) || rsp_count_reg == 0;
@@ -347,7 +485,7 @@ module hsb_snp #(
   always @(posedge clk) begin
     if (rst) ack_gap_reg <= {GAP_BITS{1'b0}};
     else if (snp_mshr_ack_ready && mshr_snp_ack_valid && rsp_count_reg != 0) ack_gap_reg <= ACK_GAP;
-    else if (ack_gap_reg != {GAP_BITS{1'b0}}) ack_gap_reg <= ack_gap_reg - 1'b1;
+    else if (ack_gap_reg != {GAP_BITS{1'b0}} && rsp_tick) ack_gap_reg <= ack_gap_reg - 1'b1;
   end
 
   // notices and events

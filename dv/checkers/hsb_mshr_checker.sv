@@ -9,7 +9,7 @@ module hsb_mshr_checker #(
     parameter LOAD_ID_BITS  = 8,
     parameter TXN_ID_BITS   = 6,
     parameter SNOOP_ID_BITS = 8,
-    parameter OBQ_LINES     = 12
+    parameter OBQ_LINES     = 6
 ) (
     input logic                               clk,
     input logic                               rst,
@@ -440,6 +440,35 @@ module hsb_mshr_checker #(
   a_obq_whole_line :
   assert property (m_wdat_valid && obq_half |-> m_wdat_kind == `HSB_WDAT_SNOOP)
   else $error("a write-back beat between the halves of a snoop line");
+
+  // write-back beats sent while each snoop line waits
+  localparam int WB_AHEAD_LIMIT = 2;
+  int obq_wb_ahead[OBQ_LINES];
+  int obq_queued;
+  wire wb_beat = m_wdat_valid && m_wdat_ready && m_wdat_kind == `HSB_WDAT_WRITE_BACK;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      obq_queued <= 0;
+    end else begin
+      obq_queued <= obq_queued + int'(obq_push_a) + int'(obq_push_b) -
+          int'(snoop_beat && m_wdat_last);
+      for (int line = 0; line < OBQ_LINES; line++) begin
+        if (wb_beat && line < obq_queued) begin
+          obq_wb_ahead[(obq_head+line)%OBQ_LINES] <= obq_wb_ahead[(obq_head+line)%OBQ_LINES] + 1;
+        end
+      end
+      if (obq_push_a) obq_wb_ahead[obq_tail] <= 0;
+      if (obq_push_b) obq_wb_ahead[(obq_tail+int'(obq_push_a))%OBQ_LINES] <= 0;
+    end
+  end
+
+  a_obq_wb_ahead :
+  assert property (snoop_beat |-> obq_wb_ahead[obq_head] <= WB_AHEAD_LIMIT)
+  else $error("more than two write-back beats ahead of a snoop line");
+
+  c_obq_wb_ahead_two :
+  cover property (snoop_beat && m_wdat_last && obq_wb_ahead[obq_head] == WB_AHEAD_LIMIT);
 
 endmodule
 

@@ -43,11 +43,22 @@ module hsb_snp_checker #(
     input logic                   rsp_push,
     input logic                   rsp_pop,
     input logic [            3:0] rsp_count_reg,
-    input logic [            3:0] outstanding_reg
+    input logic [            3:0] outstanding_reg,
+    input logic [            4:0] owed_beats_reg,
+    input logic [            3:0] pending_reg,
+    input logic [            6:0] horizon_reg,
+    input logic [            5:0] rsp_horizon_reg,
+    input logic [            6:0] data_cost,
+    input logic [            5:0] rsp_cost,
+    input logic                   replay_any,
+    input logic                   replay_start
 );
 
-  localparam logic [3:0] SNOOP_LIMIT = 4'd8;
   localparam logic [3:0] RSP_DEPTH = 4'd8;
+  localparam logic [5:0] ANSWER_LIMIT = 6'd12;
+  localparam logic [5:0] ACK_PASSES = 6'd2;
+  localparam logic [4:0] OWED_LIMIT = 5'd12;
+  localparam logic [3:0] PENDING_LIMIT = 4'd8;
 
   logic accept;
   logic park_new;
@@ -82,8 +93,22 @@ module hsb_snp_checker #(
   assert property (@(posedge clk) disable iff (rst) rsp_push && !rsp_pop |-> rsp_count_reg < RSP_DEPTH)
   else $error("hsb_snp: response fifo overflow");
 
-  assert property (@(posedge clk) disable iff (rst) outstanding_reg <= SNOOP_LIMIT)
-  else $error("hsb_snp: more than eight snoops outstanding");
+  // owed work within the rule
+  assert property (@(posedge clk) disable iff (rst)
+      accept |-> data_cost <= 7'(ANSWER_LIMIT) && rsp_cost + ACK_PASSES <= ANSWER_LIMIT)
+  else $error("hsb_snp: snoop accepted beyond the answer limit");
+
+  assert property (@(posedge clk) disable iff (rst) owed_beats_reg <= OWED_LIMIT)
+  else $error("hsb_snp: more beats owed than the outbound queue holds");
+
+  assert property (@(posedge clk) disable iff (rst) 7'(owed_beats_reg) <= horizon_reg)
+  else $error("hsb_snp: more beats owed than the horizon allows");
+
+  assert property (@(posedge clk) disable iff (rst) pending_reg <= PENDING_LIMIT)
+  else $error("hsb_snp: too many snoops without a result");
+
+  assert property (@(posedge clk) disable iff (rst) replay_any |-> !m_snp_ready)
+  else $error("hsb_snp: snoop accepted while a replay waits");
 
   assert property (@(posedge clk) disable iff (rst) snp_park_empty |-> !(|slot_busy))
   else $error("hsb_snp: park empty with a slot in use");
@@ -178,5 +203,13 @@ bind hsb_snp hsb_snp_checker #(
     .rsp_push          (rsp_push),
     .rsp_pop           (rsp_pop),
     .rsp_count_reg     (rsp_count_reg),
-    .outstanding_reg   (outstanding_reg)
+    .outstanding_reg   (outstanding_reg),
+    .owed_beats_reg    (owed_beats_reg),
+    .pending_reg       (pending_reg),
+    .horizon_reg       (data_horizon),
+    .rsp_horizon_reg   (rsp_horizon_reg),
+    .data_cost         (data_cost),
+    .rsp_cost          (rsp_cost),
+    .replay_any        (replay_any),
+    .replay_start      (replay_start)
 );

@@ -12,7 +12,9 @@ module hsb_mshr_obq_formal #(
     input wire wb_valid,
     input wire [SNOOP_ID_BITS-1:0] wb_id,
     input wire wb_cancel,
-    input wire m_wdat_ready
+    input wire m_wdat_ready,
+    input wire wb_hold,
+    input wire [SNOOP_ID_BITS-1:0] watch_id
 );
 
   // pushes are numbered in order, and each line carries its number in both halves
@@ -56,6 +58,8 @@ module hsb_mshr_obq_formal #(
       .wb_end       (),
       .wb_end_id    (),
       .high         (),
+      .wb_hold      (wb_hold),
+      .wb_busy      (),
       .m_wdat_valid (m_wdat_valid),
       .m_wdat_ready (m_wdat_ready),
       .m_wdat_kind  (m_wdat_kind),
@@ -108,8 +112,35 @@ module hsb_mshr_obq_formal #(
     if (started_reg && !rst && wb_open_reg) assume (wb_valid && {wb_cancel, wb_id} == wb_request_reg);
   end
 
+  // one watched line, chosen freely, counts the write-back beats sent after its push
+  reg [SNOOP_ID_BITS-1:0] watch_reg;
+  reg watching_reg;
+  reg [2:0] wb_ahead_reg;
+  wire watch_push = push_a_valid && push_a_id == watch_id || push_b_valid && push_b_id == watch_id;
+  wire watch_done = snoop_beat && m_wdat_last && m_wdat_id == watch_reg;
+
+  always @(posedge clk) begin
+    watch_reg <= watch_id;
+    if (rst) begin
+      watching_reg <= 1'b0;
+      wb_ahead_reg <= 0;
+    end else if (watching_reg) begin
+      if (watch_done) watching_reg <= 1'b0;
+      if (beat && m_wdat_kind == `HSB_WDAT_WRITE_BACK && wb_ahead_reg != 3'd7)
+        wb_ahead_reg <= wb_ahead_reg + 1'b1;
+    end else if (watch_push) begin
+      watching_reg <= 1'b1;
+      wb_ahead_reg <= 0;
+    end
+  end
+
+  always @* begin
+    if (started_reg && !rst) assume (watch_id == watch_reg);
+  end
+
   always @* begin
     if (!rst) begin
+      obq_wb_ahead : assert (!watching_reg || wb_ahead_reg <= 3'd2);
       obq_order : assert (!snoop_beat || m_wdat_id == pop_seq_reg);
       obq_data : assert (!snoop_beat || m_wdat_data[SNOOP_ID_BITS:0] == {m_wdat_last, pop_seq_reg});
       obq_whole_line : assert (!(beat && open_reg) ||

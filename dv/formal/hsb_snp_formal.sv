@@ -18,7 +18,10 @@ module hsb_snp_formal #(
     input wire grp_l1_unlock,
     input wire mshr_snp_ack_valid,
     input wire [TXN_ID_BITS-1:0] mshr_snp_ack_id,
-    input wire mshr_snp_obq_high
+    input wire mshr_snp_obq_high,
+    input wire beat_now,
+    input wire wdat_stall,
+    input wire wb_busy
 );
 
   localparam SLOT_BITS = $clog2(GROUP_LINES);
@@ -79,6 +82,17 @@ module hsb_snp_formal #(
     res_slot_reg <= m1_slot_reg;
   end
 
+  // abstract data channel: two beats per data result, sent in any later cycle
+  reg [4:0] data_beats_reg;
+  wire snoop_beat = beat_now && data_beats_reg != 0;
+
+  always @(posedge clk) begin
+    if (rst) data_beats_reg <= 0;
+    else
+      data_beats_reg <= data_beats_reg +
+          (res_valid_reg && res_action_reg == `HSB_SACT_RESP_DATA ? 5'd2 : 5'd0) - {4'd0, snoop_beat};
+  end
+
   hsb_snp #(
       .GROUP_LINES  (GROUP_LINES),
       .SNOOP_ID_BITS(LINE_BITS),
@@ -117,6 +131,10 @@ module hsb_snp_formal #(
       .mshr_snp_ack_id   (mshr_snp_ack_id),
       .snp_mshr_ack_ready(),
       .mshr_snp_obq_high (mshr_snp_obq_high),
+      .mshr_snp_beat     (snoop_beat),
+      .mshr_snp_wdat_stall(wdat_stall),
+      .mshr_snp_wb_busy  (wb_busy),
+      .snp_mshr_wb_hold  (),
       .l1_notice_valid   (1'b0),
       .l1_notice_line    (42'd0),
       .s_notice_valid    (),
@@ -164,6 +182,9 @@ module hsb_snp_formal #(
       snp_no_overflow : assert (!(res_valid_reg && res_action_reg == `HSB_SACT_PARK &&
                                   !res_replay_reg && !dut.free_any));
       snp_no_error : assert (!dut.result_error);
+      snp_replay_first : assert (!(dut.replay_any && m_snp_ready));
+      snp_accept_fits : assert (!dut.accept || dut.data_cost <= 7'd12 && dut.rsp_cost <= 6'd10);
+      snp_owed_bound : assert (dut.owed_beats_reg <= 5'd12 && dut.outstanding_reg <= 4'd8);
     end
   end
 
@@ -179,6 +200,7 @@ module hsb_snp_formal #(
   reg [2:0] parking;
   reg [3:0] in_flight;
   reg invariant_ok;
+  reg [5:0] wide_cost;
   integer item;
   integer line;
 
@@ -253,6 +275,18 @@ module hsb_snp_formal #(
 
     // counters and pointers
     if (dut.outstanding_reg != in_flight) invariant_ok = 1'b0;
+    if (dut.pending_reg != dut.queue_count_reg + m1_valid_reg + res_valid_reg +
+        (dut.issue_hold_reg && dut.issue_hold_replay_reg))
+      invariant_ok = 1'b0;
+    if (dut.owed_beats_reg != {dut.pending_reg, 1'b0} + data_beats_reg) invariant_ok = 1'b0;
+    wide_cost = {dut.pending_reg, 1'b0};
+    for (item = 0; item < 8; item = item + 1) begin
+      if (item >= dut.pending_reg && dut.pending_wide_reg[item]) invariant_ok = 1'b0;
+      if (item < dut.pending_reg && dut.pending_wide_reg[item]) wide_cost = wide_cost + 2;
+    end
+    if (dut.pending_cost_reg != wide_cost) invariant_ok = 1'b0;
+    if (dut.pending_reg > 4'd8 || data_beats_reg > 5'd12 || dut.rsp_horizon_reg > 6'd10)
+      invariant_ok = 1'b0;
     if (dut.queue_count_reg > QUEUE_DEPTH ||
         dut.queue_tail_reg != (dut.queue_head_reg + dut.queue_count_reg) % QUEUE_DEPTH)
       invariant_ok = 1'b0;
