@@ -587,9 +587,9 @@ Acceptance rule
 * ``mshr_snp_obq_high`` is low and the input queue has room;
 * no parked snoop is waiting to replay;
 * ``H + c <= 12``, where ``H`` is the data horizon below and the line cost
-  ``c`` is 4 while a write-back is sending (``mshr_snp_wb_busy``: a
-  write-back buffer offers its data to the outbound queue or a write-back
-  beat sits in the output stage) and 2 otherwise;
+  ``c`` is 4 while a write-back is in flight (``mshr_snp_wb_busy``: a
+  write-back buffer is active or a write-back beat sits in the output stage)
+  and 2 otherwise;
 * ``max(rsp_horizon_reg, 4) + 1 + 2 <= 12``, the 2 being the CompAcks that
   may pass a queued response;
 * if a charged snoop has no result yet, the last charge left room for two
@@ -646,13 +646,14 @@ therefore go ahead of any snoop line, which is what a line cost of 4 keeps
 room for. Under a snoop storm the walk still gets one line for every snoop
 line, or for every group of snoop lines queued together.
 
-A snoop charged with a line cost of 2 has no write-back sending that could
+A snoop charged with a line cost of 2 has no write-back in flight that could
 pass it.
 ``hsb_snp`` then raises ``snp_mshr_wb_hold`` for 12 cycles of the data
 horizon, or until
-no beat is owed, and no new write-back starts meanwhile. A write-back that
-gets its go-ahead in that time waits for the hold, and while it waits every
-charge costs 4, so it starts within 12 cycles of the data horizon.
+no beat is owed, and no new write-back starts meanwhile. A write-back needs
+its request and the home's go-ahead before it can send, and while any
+write-back buffer is active every charge costs 4, so a write-back waits at
+most 12 cycles of the data horizon for the hold.
 
 Responses and CompAcks
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -718,6 +718,6 @@ module hsb_mshr #(
 
   assign mshr_snp_beat = m_wdat_valid && m_wdat_ready && (m_wdat_kind == `HSB_WDAT_SNOOP);
   assign mshr_snp_wdat_stall = m_wdat_valid && !m_wdat_ready;
-  assign mshr_snp_wb_busy = send_valid || obq_wb_busy;
+  assign mshr_snp_wb_busy = |wb_active || obq_wb_busy;
 
 endmodule
