@@ -429,12 +429,28 @@ Snoops (L2 to block)
 locked).
 
 The block accepts snoops by one fixed rule in every cycle, whatever else it
-is doing: at most three snoops in any four consecutive cycles, and none while
-its outbound data queue holds more beats than its threshold. It also holds
-``m_snp_ready`` low while its snoop input queue is full and while eight
-snoops, accepted or replayed, are waiting for their responses to leave on
-``m_srsp``, which happens only under long backpressure on ``m_srsp`` or
-``m_wdat``. Otherwise ``m_snp_ready`` is high.
+is doing. It holds ``m_snp_ready`` low:
+
+* after three snoops were accepted in the previous three cycles, so at most
+  three are accepted in any four consecutive cycles;
+* while its snoop input queue is full, or its outbound data queue holds more
+  beats than its threshold;
+* while a snoop that was parked on a locked line waits to be replayed after
+  the unlock, so replays always go ahead of new snoops and the parking buffer
+  empties under any snoop traffic;
+* while the responses and data beats that it owes could keep a new snoop's
+  response and two data beats from leaving within the answer limit (see
+  `Snoop answer time`_). Every snoop that is not yet answered counts as owing
+  data until the block knows its outcome, and the count includes a replay,
+  the CompAcks that may pass a queued response and the write-back beats that
+  may pass a queued snoop line.
+
+Otherwise ``m_snp_ready`` is high. It never depends on an input port in the
+same cycle. With the outbound channels ready and snoops that owe no data, three
+snoops are accepted in every four cycles. After an unlock that releases every
+slot of the parking buffer, each parked snoop owing data, a new snoop waits at
+the port for at most 62 cycles in the large build and 30 in the small one with
+the outbound channels ready (29 and 15 when no write-back is in flight).
 
 Snoop responses and completion acknowledgements (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -463,6 +479,12 @@ Snoop responses and completion acknowledgements (block to L2)
        without allocating
      - transaction id, zero-extended
 
+Grants never wait on this channel. ``m_rsp_ready`` and ``m_rdat_ready`` are
+high in every cycle outside reset, and each MSHR keeps its own CompAck until it
+is sent, so up to ``MSHRS`` CompAcks can wait while ``m_srsp_ready`` is low.
+A CompAck that was offered and refused stays ahead of later responses, and a
+waiting CompAck may otherwise pass queued responses at most once in 16 cycles.
+
 Outbound data (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -472,6 +494,11 @@ write-back data), ``m_wdat_id`` (snoop id or transaction id),
 two beats, bytes 0 to 31 first. Write-back data is sent only after the
 go-ahead. ``m_wdat_cancel`` is high on both beats of a write-back whose data
 was already given to a snoop; the L2 side then discards them.
+
+The two beats of a line are never separated by a beat of another line. Snoop
+data goes ahead of write-back data, except that a waiting write-back may take
+a turn between two snoop lines, and no more than one write-back line ever
+goes ahead of a snoop line that is already queued.
 
 Snoop outcomes
 ~~~~~~~~~~~~~~
@@ -534,7 +561,10 @@ snoop still waits:
 Every other cycle counts, including cycles in which a CompAck, a write-back
 beat or an earlier snoop's response or beat is transferred ahead of the
 snoop. A snoop answered SnpResp or SnpNack owes no data, so a refused
-transfer on ``m_wdat`` does not stop its count.
+transfer on ``m_wdat`` does not stop its count. For example, a snoop accepted
+in cycle 100 whose SnpRespData is transferred in cycle 104 and whose second
+beat is transferred in cycle 111, with ``m_wdat`` refused in cycles 106 and
+107, has an answer time of 9 cycles.
 
 A snoop is parked or Nacked only when its line is locked at its acceptance,
 that is, when the lock is already set in the acceptance cycle or a lock
@@ -553,8 +583,9 @@ What the L2 side must guarantee
 * It takes snoop responses, CompAcks and outbound data beats without waiting
   for any transfer from the block: ``m_srsp_ready`` and ``m_wdat_ready`` never
   wait on the block's acceptance of a snoop, a response or a data grant. The
-  block, in turn, keeps every snoop answer and every grant free of such a wait
-  (see `Snoops (L2 to block)`_), so no loop between the channels can form.
+  block in turn never makes a grant wait on ``m_srsp`` (see `Snoop responses
+  and completion acknowledgements (block to L2)`_), so no loop between the
+  channels can form.
 * It serves every request eventually. Requests that need an entry in one
   snoop-filter set get it in arrival order, by back-invalidating a line of
   that set; the deadlock argument under "Firmware cap" relies on this.
