@@ -6,7 +6,9 @@ in it and worked concrete cases through it (DR1 to DR14). A second review of
 the plan added the rows R1 to R6, and analysis of the design, its protocol
 models and its random tests later added R7 to R12. The revised
 reconfiguration, which starts the way walk at the write of a change, was
-reviewed in the same way and added DR15 to DR19. Each row gives the failing
+reviewed in the same way and added DR15 to DR19. A review of the landed
+design found that snoop answers ran late while the L2 side held the outbound
+channels (DR20), and a review of the revised snoop rules added DR21 to DR25. Each row gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. Test names are those of the testbench (see the
 verification chapter); a row whose cover is not yet in the suite says so.
@@ -197,6 +199,77 @@ verification chapter); a row whose cover is not yet in the suite says so.
        beats, and the 2,000-cycle limit applies to each change.
      - top-level ``dr18_dr19_change_time_1`` and ``_2``, with the limit on
        each change and its drain, walk and revisit cycles
+   * - DR20
+     - The L2 side holds ``m_srsp_ready`` low during full snoop traffic.
+       Up to eight responses queue in order and the last leaves 20 to 46
+       cycles after its snoop's acceptance. The last data beat of a
+       SnpRespData could also leave after the response, and was not counted.
+       Acceptance counted snoops, not the responses and beats owed ahead of
+       a new one.
+     - target missed
+     - The answer ends with the response and the last data beat, and a
+       cycle in which the L2 side refuses a transfer on a channel where the
+       snoop still waits is not counted. A snoop is accepted only when its
+       response and two beats fit within 12 counted cycles behind the work
+       owed on each channel, and at most one write-back line passes a queued
+       snoop line.
+     - answer checker on every top-level test of both builds; top-level
+       ``stall_both_stretches``, ``snoop_behind_writeback``; the nine tests
+       that were known failures for their answer figure now pass it
+   * - DR21
+     - Dirty snoops accepted at cycles 0, 1, 2, 4, 5, 6, 8, 9 and 10, six
+       cycles from acceptance to data, one beat a cycle. Counting only work
+       already owed, the snoop at cycle 10 is accepted and its last beat
+       leaves 13 cycles later.
+     - target missed
+     - Every snoop without a result is charged as owing two beats (four
+       while a write-back is in flight), on top of the latest arrival of its
+       line, and a replay is charged like a new snoop.
+     - top-level ``snoop_all_dirty`` and ``snoop_all_dirty_stretches``; the
+       worked case in the microarchitecture chapter; proof of the owed
+       counters (``make formal``, task ``snp``)
+   * - DR22
+     - A group of 16 lines unlocks with 16 parked snoops, each owing data,
+       while dirty snoops arrive at the full rate. New snoops always win the
+       outbound room, so the replays never run, the parking buffer never
+       empties, and no lock phase starts.
+     - deadlock
+     - ``m_snp_ready`` is low while a parked snoop waits to replay, so the
+       replays go first. The interface specification states the longest
+       wait of a new snoop at the port.
+     - top-level ``park_full_unlock``, which measures the wait at the port
+       and the start of the next lock phase
+   * - DR23
+     - If any refused transfer were left out of the answer, a block that
+       holds back a clean response while the L2 side refuses write-back
+       beats on the other channel would never be late.
+     - spec gap
+     - Only refusals on a channel where the snoop's own response or beat
+       still waits are left out, and a snoop without data owes nothing on
+       ``m_wdat``.
+     - answer checker; top-level ``stall_srsp_only`` and ``stall_wdat_only``
+   * - DR24
+     - After a stall the owed work sits at the limit. The L2 side offers
+       snoop Y and takes the next response only after Y is accepted, so
+       neither side moves. A fill that needs a CompAck slot closes the same
+       loop on the inbound side.
+     - deadlock
+     - The L2 side takes responses, CompAcks and outbound beats without
+       waiting on the block. ``m_rsp_ready`` and ``m_rdat_ready`` stay high
+       and every MSHR keeps its own CompAck, so no grant waits on ``m_srsp``.
+     - checks in the home model that neither side refuses while waiting on
+       the other, on every top-level test; stall tests above
+   * - DR25
+     - The block's SnpRespData for X is taken, the first beat is refused,
+       and the block is reset alone. The home waits for the data forever and
+       keeps X serialized. A write-back between its go-ahead and last beat
+       is stranded the same way.
+     - deadlock
+     - On a block reset the L2 side completes such a snoop as SnpResp I
+       without data and such a write-back as cancelled, and the reference
+       model treats the bytes as unknown.
+     - top-level ``dr25_reset_snoop_data`` and ``dr25_reset_writeback_data``
+       (each hangs the home without the duty)
    * - R1
      - The modulus counts the snoop filter's ways. Two harts each lock one
        line of a two-way filter set and each need a third entry there; the
@@ -270,7 +343,11 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - A dirty or locked copy is kept and the grant data dropped; a clean
        copy takes the grant data and state in place. No second way is used.
      - top-level ``fill_line_present``; assertion in the L1 checker; message
-       model race run
+       model race run. The case was later shown not to arise: no line is
+       locked or written while a request for data is open on it (proof of
+       one transaction per line, ``make formal`` task ``mshr``), so a grant
+       onto a dirty or locked line is now a protocol error (proof
+       ``l1_keep``, top-level ``stray_grant_held_lines``)
    * - R9
      - A lock fails on a line held in S, and the ordered Upgrade waits while
        another transaction of the block on the line is outstanding. A snoop
