@@ -37,7 +37,7 @@ VFLAGS := -Wall -Irtl rtl/lint.vlt
 VTB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Irtl \
 	-CFLAGS -O1 -CFLAGS -std=c++17
 
-.PHONY: all lint elab test coverage formal mutants model synth pnr netlist-test netlist-reset clean
+.PHONY: all lint elab test coverage formal mutants model model-ranks synth pnr netlist-test netlist-reset clean
 
 all: lint elab test
 
@@ -142,6 +142,10 @@ mutants:
 RUMUR := rumur --threads 2 --pack-state off --deadlock-detection stuck
 MODEL_DIR = $(BUILD)/model
 
+# the checker grows its state set without limit and stops with "out of memory"
+# when an allocation fails, so its address space is capped (in KB)
+MODEL_MEMORY ?= 8388608
+
 # one configuration: the model with its constants edited, then the checker
 define model_build
 	sed $(3) dv/model/$(2) > $(MODEL_DIR)/$(1).m
@@ -151,14 +155,14 @@ endef
 
 define model_pass
 	$(call model_build,$(1),$(2),$(3))
-	$(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	ulimit -v $(MODEL_MEMORY); $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
 	grep -q "No error found" $(MODEL_DIR)/$(1).log
 endef
 
 # a counterexample run passes when the checker stops with the expected message
 define model_fail
 	$(call model_build,$(1),$(2),$(3))
-	! $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	ulimit -v $(MODEL_MEMORY); ! $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
 	grep -q "$(4)" $(MODEL_DIR)/$(1).log
 endef
 
@@ -170,6 +174,8 @@ DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 3;/  LINES: 5;/'
 WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
 	-e 's/^  GROUPS: true;/  GROUPS: false;/'
 NO_LIVENESS := -e '/^liveness/,$$d'
+FOUR_RANKS := -e 's/^  LINES: 3;/  LINES: 4;/' -e 's/^  FILTER_SETS: 2;/  FILTER_SETS: 4;/' \
+	-e 's/^  CROSSED_ADDRESSES: false;/  CROSSED_ADDRESSES: true;/'
 DIRTY_GROUP := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
 NEW_EPOCH := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' -e 's/^  GROUPS: true;/  GROUPS: false;/' \
 	-e 's/^  NEW_GROUP: false;/  NEW_GROUP: true;/'
@@ -210,7 +216,14 @@ model:
 		-e 's/^  UPGRADE_DATA_KEEPS_PIN: false;/  UPGRADE_DATA_KEEPS_PIN: true;/',fill takes the way being disabled)
 	$(call model_fail,maint_revisit_passes,hsb_maint.m,$(NEW_EPOCH) \
 		-e 's/^  REVISIT_PASSES_OVER: false;/  REVISIT_PASSES_OVER: true;/',liveness property)
+	$(call model_pass,protocol_ranks,hsb_protocol.m,$(FOUR_RANKS))
 	@grep -H "states, [0-9]* rules fired" $(MODEL_DIR)/*.log
+
+# the four-rank configuration alone, which runs for up to two hours
+model-ranks:
+	@mkdir -p $(MODEL_DIR)
+	$(call model_pass,protocol_ranks,hsb_protocol.m,$(FOUR_RANKS))
+	@grep -H "states, [0-9]* rules fired" $(MODEL_DIR)/protocol_ranks.log
 
 # synthesis and timing, outside ci
 

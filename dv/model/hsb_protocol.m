@@ -15,6 +15,7 @@ const
   ORDERED_NEEDS_FREE_RESERVED_BUFFER: true;
   FILL_WAITS_FOR_BUFFER: false;
   LOCK_WAITS_FOR_LINE: true;
+  CROSSED_ADDRESSES: false;
 
 type
   core_t: scalarset(CORES);
@@ -100,6 +101,16 @@ var
 
 function address(line: line_t): 0..15;
 begin
+  -- with four filter sets, lines 1 and 2 rank against their address order
+  if CROSSED_ADDRESSES then
+    switch line
+      case 0: return 0;
+      case 1: return 5;
+      case 2: return 2;
+      else return 7;
+    end;
+  end;
+
   switch line
     case 0: return 0;
     case 1: return 2;
