@@ -22,7 +22,16 @@ depends on stops mattering. At the end the target lists the states and the
 search time of every configuration. Each configuration must finish within
 five minutes on the shared build host, which often runs at a load average of
 15 to 36 on eight cores. A configuration that does not is cut down, and the
-cuts are listed at the end of this chapter.
+cuts are listed at the end of this chapter. The four-rank configuration of the
+message model is the one exception. It checks the size that the requirements
+name, runs for up to two hours, and comes last in ``make model``.
+``make model-ranks`` runs it alone.
+
+The generated checker keeps every state that it has seen and doubles its
+hash table whenever the table is three quarters full, with no limit of its
+own. Every checker therefore runs under ``ulimit -v`` with the limit in
+``MODEL_MEMORY`` (in KB, 8 GB by default). A run that reaches the limit stops
+with "out of memory" and a non-zero exit, so it fails.
 
 Every rule that the design rejected stays in the model as a switch whose
 default is the rule that the design uses. ``make model`` runs the rejected
@@ -188,9 +197,16 @@ overflow.
      - 2 sets, 2 ways
      - 1
      - empty
+   * - four ranks
+     - 3
+     - 4 (0, 5, 2, 7)
+     - 4 sets, 1 way
+     - 1 (a group, or a load miss to address 0)
+     - empty
 
-The rank modulus is 2 (the number of filter sets) in every configuration but
-the wrong cap, where it is 4. In the main configuration, lines 0 and 2 have
+The rank modulus is 2 (the number of filter sets) in the main, race and
+dirty-start configurations, and 4 in the wrong cap and four-rank
+configurations. In the main configuration, lines 0 and 2 have
 rank 0 and share filter set 0, which has one way, so a request for one of
 them while the other has a filter entry waits for a back-invalidation. The
 dirty start stands for earlier groups that left dirty lines behind. Reaching
@@ -198,6 +214,17 @@ that state through groups would need three operations per block, which is far
 past the time budget. Dirty evictions by traffic to other sets
 (``EVICTIONS``) are allowed only in the dirty-start configurations, so
 write-backs and their races with snoops are checked there, with two blocks.
+
+The four-rank configuration has the three blocks, two-line groups and four
+ranks of the requirements. Its filter of four sets and one way is the
+smallest that allows a modulus of 4 under rule 1 below. Each line therefore
+has a filter set of its own, and no request waits for a back-invalidation.
+The lines have ranks 0 to 3. Line 1 (address 5) ranks below line 2 (address
+2), so a group of those two lines locks its higher address first, while the
+other groups lock in address order. Any two lines can form a group, so two
+blocks can share a line that is the first lock of one group and the second
+lock of the other, and three groups can overlap pairwise. The operations are
+those of the main configuration, and the cores stay a scalarset.
 
 Properties
 ~~~~~~~~~~
@@ -279,7 +306,31 @@ the length of its trace vary from run to run.
      - 2 s
      - deadlock after 18 steps (test case P1)
 
-Further runs were made by hand and are not part of ``make model``. The race
+The four-rank configuration was measured with ``make model-ranks`` at a load
+average of 15 to 19, under the default memory limit of 8 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - states
+     - rules fired
+     - time
+     - memory
+     - outcome
+   * - four ranks
+     - 19,398,328
+     - 85,552,744
+     - 2,810 s
+     - 1.8 GB resident at 16.2 million states
+     - no error
+
+Further runs were made by hand and are not part of ``make model``. With two
+blocks, the four-rank configuration passed with 147,482 states in 13 s. With
+the group's lines locked in the order in which they were chosen rather than
+in rank order (and the rank assertion removed), the same two-block run
+stopped with a deadlock after 212,504 states and 22 steps. One block locked
+line 0 and the other line 3, and each parked the other's ReadUnique. The race
 configuration with two operations per block found the Upgrade race of test
 case P4 in 25 steps after 1,406,374 states and 80 s, with the home answering
 an Upgrade with data whenever the block was not recorded in S and the block
@@ -695,6 +746,15 @@ buffers would be missed. The race and dirty-start configurations use two
 blocks, so they show no three-block cycle either. A group together with a
 load miss on one block is checked only by the hand run that did not finish
 (see the results), which is the largest gap the cuts leave.
+
+The four-rank configuration keeps the cuts of the main configuration. Each
+block runs one operation, loads only address 0 and never evicts a dirty line,
+so no block writes back, runs a second group or locks a line that it loaded
+before. No filter set holds two lines, so back-invalidation is not exercised
+at four ranks. The cache of a block is one set of two ways, so the two lines
+of its group always fill it. A real L1 that allows a modulus of 4 has at
+least four ways summed over its sets, and there lines of different sets do
+not compete for a way.
 
 The pipeline model leaves out the AMO, probe operations (the sequencer reads
 the state directly when it decides to prefetch), the load ports and their
