@@ -306,23 +306,31 @@ the length of its trace vary from run to run.
      - 2 s
      - deadlock after 18 steps (test case P1)
 
-The four-rank configuration was measured with ``make model-ranks`` at a load
-average of 15 to 19, under the default memory limit of 8 GB.
+The four-rank configuration was run twice under the default memory limit of
+8 GB. The first run was ``make model-ranks`` at a load average of 15 to 19.
+The second ran the checker that it built under ``/usr/bin/time -v`` at a
+load average of 11 to 13, to measure the peak resident size.
 
 .. list-table::
    :header-rows: 1
 
-   * - configuration
+   * - run
      - states
      - rules fired
      - time
-     - memory
+     - peak resident size
      - outcome
-   * - four ranks
+   * - ``make model-ranks``
      - 19,398,328
      - 85,552,744
      - 2,810 s
-     - 1.8 GB resident at 16.2 million states
+     - not measured
+     - no error
+   * - same checker, ``/usr/bin/time -v``
+     - 19,398,328
+     - 85,552,744
+     - 1,167 s
+     - 2,107,996 KB
      - no error
 
 Further runs were made by hand and are not part of ``make model``. With two
