@@ -306,10 +306,12 @@ the length of its trace vary from run to run.
      - 2 s
      - deadlock after 18 steps (test case P1)
 
-The four-rank configuration was run twice under the default memory limit of
-8 GB. The first run was ``make model-ranks`` at a load average of 15 to 19.
-The second ran the checker that it built under ``/usr/bin/time -v`` at a
-load average of 11 to 13, to measure the peak resident size.
+The four-rank configuration was run three times under the default memory
+limit of 8 GB. The first run was ``make model-ranks`` at a load average of 15
+to 19. The second ran the checker that it built under ``/usr/bin/time -v`` at
+a load average of 11 to 13, to measure the peak resident size. The third was
+a whole ``make model`` run at a load average of 7 to 10, which passed every
+configuration in about 28 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -331,6 +333,12 @@ load average of 11 to 13, to measure the peak resident size.
      - 85,552,744
      - 1,167 s
      - 2,107,996 KB
+     - no error
+   * - ``make model``
+     - 19,398,328
+     - 85,552,744
+     - 1,095 s
+     - not measured
      - no error
 
 Further runs were made by hand and are not part of ``make model``. With two
