@@ -755,6 +755,8 @@ void Home::drive(int core, Vhsb_top* top, uint64_t cycle) {
     set_field(top->m_snp_id, 0, kSnoopIdBits, static_cast<uint64_t>(msg.id));
     top->m_snp_line = msg.line;
   }
+  bool srsp_was_ready = port.srsp_ready;
+  bool wdat_was_ready = port.wdat_ready;
   port.req_ready = force || rng.chance(config.req_ready);
   bool storm_ready = config.snoop_storm && config.storm_ready;
   port.srsp_ready = force || storm_ready || rng.chance(config.srsp_ready);
@@ -764,6 +766,20 @@ void Home::drive(int core, Vhsb_top* top, uint64_t cycle) {
     if (port.wdat_low_run >= config.outbound_stall_limit) port.wdat_ready = true;
     port.srsp_low_run = port.srsp_ready ? 0 : port.srsp_low_run + 1;
     port.wdat_low_run = port.wdat_ready ? 0 : port.wdat_low_run + 1;
+  }
+
+  // stall stretches, where the low run counts down the cycles left. A stretch starts only after a
+  // ready cycle, so two stretches never join into one longer than stretch_longest.
+  auto stretch = [&](double rate, bool was_ready, int& left, bool& ready) {
+    if (left == 0 && was_ready && rate > 0.0 && rng.chance(rate))
+      left = rng.range(1, std::max(config.stretch_longest, 1));
+    if (left == 0) return;
+    left--;
+    if (!force) ready = false;
+  };
+  if (config.outbound_stall_limit == 0) {
+    stretch(config.srsp_stretch_rate, srsp_was_ready, port.srsp_low_run, port.srsp_ready);
+    stretch(config.wdat_stretch_rate, wdat_was_ready, port.wdat_low_run, port.wdat_ready);
   }
   top->m_req_ready = port.req_ready;
   top->m_srsp_ready = port.srsp_ready;

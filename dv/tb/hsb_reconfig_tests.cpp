@@ -1808,6 +1808,27 @@ TestConfig change_time_pair(const std::string& name, uint64_t seed, bool backpre
 
 }  // namespace
 
+// one way of one core disabled by the firmware procedure once start holds, at the cap of seven ways so
+// that M stays and no narrow mode interrupts the traffic
+TestConfig way_disable_procedure(const std::string& name, uint64_t seed, int core, int way,
+                                 std::function<bool(Harness&)> start, uint64_t trailing) {
+  auto plan = std::make_shared<Plan>();
+  plan->enforce_limit = true;
+  const int cap = log2_of(kL1Sets) + 2;
+  TestConfig config = plan_config(name, seed, plan, cap);
+  std::array<uint32_t, kCores> ways;
+  ways.fill(0xff);
+  plan->add("stimulus ready", start);
+  ways[core] = 0xffu & ~(1u << way);
+  procedure(plan, ways, cap);
+  finish_plan(plan, trailing);
+  config.finish = [plan](Harness& h) {
+    require_plan(h, plan);
+    h.figure = plan->figures(h);
+  };
+  return config;
+}
+
 std::vector<TestCase> reconfig_tests() {
   std::vector<TestCase> tests;
   tests.push_back({"way_disable_locked", 71, [] { return way_disable_locked("way_disable_locked", 71, 3); }});

@@ -222,6 +222,11 @@ struct HomeConfig {
   std::set<uint64_t> held_grant_lines;
   std::set<uint64_t> nack_prefetch_lines;
   int outbound_stall_limit = 0;
+  // low stretches of m_srsp_ready and m_wdat_ready, each channel on its own. A stretch starts at this
+  // chance in a cycle after a ready one, and its length is drawn evenly from 1 to stretch_longest.
+  double srsp_stretch_rate = 0.0;
+  double wdat_stretch_rate = 0.0;
+  int stretch_longest = 200;
 };
 
 struct BlockTxn {

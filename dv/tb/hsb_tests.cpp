@@ -2,6 +2,8 @@
 
 #include "hsb_tb.h"
 
+std::vector<TestCase> snoop_stall_tests();
+
 namespace {
 
 constexpr uint64_t kModulus = static_cast<uint64_t>(kL1Sets) * kL1Ways;
@@ -910,5 +912,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : reconfig_tests()) tests.push_back(test);
   for (TestCase& test : stress_tests()) tests.push_back(test);
   for (TestCase& test : mutant_tests()) tests.push_back(test);
+  for (TestCase& test : snoop_stall_tests()) tests.push_back(test);
   return tests;
 }
