@@ -142,6 +142,7 @@ void outbound(Harness& h, bool srsp_stretches, bool wdat_stretches) {
 // ready statistics of the outbound channels, and the snoops and responses with data per port
 struct Outbound {
   uint64_t cycles = 0;
+  uint64_t accepted = 0;
   std::array<uint64_t, 2> low{};
   std::array<uint64_t, 2> longest{};
   std::array<std::array<uint64_t, 2>, kCores> run{};
@@ -150,6 +151,7 @@ struct Outbound {
 
   void sample(Harness& h) {
     cycles++;
+    accepted = snoop_answer_figure.accepted;
     for (int c = 0; c < kCores; ++c) {
       const Port& port = h.home.ports[c];
       bool ready[2] = {port.srsp_ready, port.wdat_ready};
@@ -164,8 +166,8 @@ struct Outbound {
 
   std::string text() const {
     uint64_t port_cycles = std::max<uint64_t>(cycles * kCores, 1);
-    return "snoops accepted " + std::to_string(snoop_answer_figure.accepted) + " (" +
-           std::to_string(100 * snoop_answer_figure.accepted / port_cycles) + " per 100 port cycles), responses " +
+    return "snoops accepted in the stimulus " + std::to_string(accepted) + " (" +
+           std::to_string(100 * accepted / port_cycles) + " per 100 port cycles), responses " +
            std::to_string(responses) + ", with data " + std::to_string(with_data) + ", m_srsp_ready low " +
            std::to_string(100 * low[0] / port_cycles) + "% (longest " + std::to_string(longest[0]) +
            "), m_wdat_ready low " + std::to_string(100 * low[1] / port_cycles) + "% (longest " +
