@@ -430,10 +430,10 @@ TestConfig behind_writeback(const std::string& name, uint64_t seed) {
 
 // Core 0 locks a group of GROUP_LINES lines in one bank pair whose last line waits for a grant that
 // the home holds, and the home snoops every locked line, so all but one slot of the parking buffer
-// fill. On the grant's release the home snoops dirty lines of the same bank pair, whose data reads
-// slow the bulk write, and the last line, which then parks in the last slot. After the unlock the
-// replays go first and new snoops wait at the port. The next group is one line that core 0 does not
-// hold and whose prefetch the home nacks, so its lock op fails and shows as an ordered request.
+// fill. On the grant's release the home snoops dirty lines of the same bank pair and the last line,
+// which parks in the last slot if it arrives before the bulk write ends. The next group is one line
+// that core 0 does not hold and whose prefetch the home nacks, so its lock op fails and shows as an
+// ordered request.
 constexpr uint64_t kGroupBase = 0x480000;
 constexpr uint64_t kDirtyBase = 0x490000;
 constexpr uint64_t kNextLine = 0x4a0002;
