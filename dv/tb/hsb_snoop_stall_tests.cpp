@@ -443,6 +443,10 @@ constexpr uint64_t kLockSettle = 40;
 constexpr uint64_t kStageTimeout = 3000;
 constexpr int kLastLineWeight = 16;
 
+// longest wait of a snoop at the port after an unlock, with a write-back in flight, as the
+// microarchitecture specification states it under "Replays after an unlock"
+constexpr uint64_t kPortWaitLimit = kGroupLines == 16 ? 62 : 30;
+
 enum class ParkStage { Dirty, DirtyWait, EvictWait, Ordered, Park, Flood, Unlocked, End, Done };
 
 struct ParkRun {
@@ -662,8 +666,9 @@ TestConfig park_full_unlock(const std::string& name, uint64_t seed) {
                " (" + std::to_string(run->most_outstanding) + " outstanding at the unlock), longest wait at the port " +
                "after the unlock " + std::to_string(run->longest_wait) + " cycles, unlock to the last parked snoop's " +
                "answer " + std::to_string(run->longest_replay) + " cycles, unlock to the next group's first ordered " +
-               "request " + std::to_string(run->longest_gap) + " cycles";
+               "request " + std::to_string(run->longest_gap) + " cycles, wait limit " + std::to_string(kPortWaitLimit);
     if (run->round < kParkRounds) h.fail("rounds not finished: " + h.figure);
+    if (run->longest_wait > kPortWaitLimit) h.fail("a snoop waited at the port past the limit: " + h.figure);
     if (run->full_rounds == 0) h.fail("the parking buffer was never full at an unlock: " + h.figure);
   };
   return config;
