@@ -459,6 +459,7 @@ struct ParkRun {
   uint64_t group_fence = 0;
   uint64_t parked_base = 0;
   uint64_t unlock_cycle = 0;
+  bool flooding = false;
   int full_rounds = 0;
   uint64_t most_parked = 0;
   size_t most_outstanding = 0;
@@ -552,12 +553,20 @@ void park_step(Harness& h, ParkRun& run, uint64_t cycle) {
     case ParkStage::Park:
       if (snoop_answer_figure.parked - run.parked_base < lines - 1 && cycle < run.stage_cycle + kStageTimeout / 2)
         break;
-      home.storm_lines[0] = run.dirty;
-      home.storm_lines[0].insert(home.storm_lines[0].end(), kLastLineWeight, run.last());
+      home.storm_lines[0].assign(1, run.last());
       home.held_grant_lines.erase(run.last());
+      run.flooding = false;
       enter(run, ParkStage::Flood, cycle);
       break;
     case ParkStage::Flood: {
+      // dirty snoops start once the last line's snoop is in, so they cannot hold it at the port
+      bool last_in = false;
+      for (auto& entry : port.snoops) last_in = last_in || (entry.second.accepted && entry.second.line == run.last());
+      if (!run.flooding && (last_in || fences_done(core) >= run.group_fence)) {
+        home.storm_lines[0] = run.dirty;
+        home.storm_lines[0].insert(home.storm_lines[0].end(), kLastLineWeight, run.last());
+        run.flooding = true;
+      }
       if (fences_done(core) < run.group_fence) break;
       run.unlock_cycle = cycle;
       uint64_t parked = snoop_answer_figure.parked - run.parked_base;
