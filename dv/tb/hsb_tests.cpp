@@ -2,6 +2,8 @@
 
 #include "hsb_tb.h"
 
+std::vector<TestCase> snoop_stall_tests();
+
 namespace {
 
 constexpr uint64_t kModulus = static_cast<uint64_t>(kL1Sets) * kL1Ways;
@@ -913,6 +915,7 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : stress_tests()) tests.push_back(test);
   for (TestCase& test : mutant_tests()) tests.push_back(test);
   for (TestCase& test : fill_keep_tests()) tests.push_back(test);
+  for (TestCase& test : snoop_stall_tests()) tests.push_back(test);
   for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
   return tests;
 }
