@@ -483,7 +483,8 @@ Grants never wait on this channel. ``m_rsp_ready`` and ``m_rdat_ready`` are
 high in every cycle outside reset, and each MSHR keeps its own CompAck until it
 is sent, so up to ``MSHRS`` CompAcks can wait while ``m_srsp_ready`` is low.
 A CompAck that was offered and refused stays ahead of later responses, and a
-waiting CompAck may otherwise pass queued responses at most once in 16 cycles.
+waiting CompAck may otherwise pass queued responses at most once in 16
+cycles, counting only cycles in which ``m_srsp`` refuses no transfer.
 
 Outbound data (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
