@@ -47,6 +47,13 @@ Harness
    * - ``dv/tb/hsb_stress_tests.cpp``
      - random reconfiguration, refused register accesses and resets under
        full snoop traffic, with their own firmware model
+   * - ``dv/tb/hsb_snoop_stall_tests.cpp``
+     - snoop traffic at the highest accepted rate under stalled outbound
+       channels, dirty snoops, write-back data and a full parking buffer
+   * - ``dv/tb/hsb_reset_snoop_tests.cpp``
+     - block resets while snoop or write-back data is owed
+   * - ``dv/tb/hsb_fill_keep_tests.cpp``
+     - grants that name no open request while the block holds its lines
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
 
@@ -141,6 +148,9 @@ configured stall stretch reaches, so only a home node that waits on the block
 can. It fails the test when the block refuses a grant (a beat on ``m_rdat`` or
 a dataless grant on ``m_rsp``) while ``m_srsp`` is stalled and fewer CompAcks
 are owed than the block has MSHRs, because every MSHR keeps its own CompAck.
+In the latest ``make test`` (see Status) a grant was offered with ``m_srsp``
+stalled in 21,054 cycles of the large build and 16,184 of the small one, and
+none was refused.
 
 Firmware
 ~~~~~~~~
@@ -212,7 +222,7 @@ is the last value it received. The private image of the reset core is reloaded
 from the home node, and AMO-pool checks are turned off in tests with resets.
 A home write that carries a store committed before a later reset of the block
 that sent it fails the run, because that reset lost the store and no transfer
-from before a reset may arrive after it.
+from before a reset may arrive after it. No test has made this check fire.
 
 The following are checked in every run:
 
@@ -402,6 +412,46 @@ reported as known and not counted.
      - the home node keeps a snoop ready for core 0 in every cycle during
        random traffic
      - both
+   * - ``stall_both_stretches``
+     - random traffic with store bursts on four cores while the home node
+       keeps eight snoops queued for every block, weighted to the shared
+       lines. ``m_srsp_ready`` and ``m_wdat_ready`` are low about half of the
+       time in stretches of up to 200 cycles. Requires a snoop answered with
+       data and a stretch of at least 100 cycles on each channel
+     - both
+   * - ``stall_srsp_only``, ``stall_wdat_only``
+     - as ``stall_both_stretches`` with only ``m_srsp_ready`` or only
+       ``m_wdat_ready`` stalled. The other channel must never be refused
+     - both
+   * - ``snoop_all_dirty``
+     - each core stores to batches of its own lines, each batch closed by a
+       fence, and the test snoops only lines that the block holds in M, in
+       bursts that keep the snoop port busy. Every message takes 1 to 4
+       cycles and the outbound channels are ready. Every such snoop must be
+       answered with data
+     - both
+   * - ``snoop_all_dirty_stretches``
+     - as ``snoop_all_dirty`` with both outbound channels stalled in
+       stretches as in ``stall_both_stretches``
+     - both
+   * - ``snoop_behind_writeback``
+     - core 0 stores to a region of one and a half caches, so every way is
+       dirty, and then keeps storing to the evicted first lines of the
+       region, so victims keep leaving. Snoops at the highest accepted rate
+       go to those lines, and way 5 of core 0 is disabled by the firmware
+       procedure. Requires a WriteBack during the way disable and
+       write-back beats on ``m_wdat`` while a snoop owes data
+     - both
+   * - ``park_full_unlock``
+     - in six rounds core 0 locks a group of ``GROUP_LINES`` lines of one
+       bank pair whose last grant the home node holds, and the home node
+       snoops every locked line. On the grant's release it snoops dirty lines
+       of the same bank pair and the last line. The next group is one line
+       whose prefetch is Nacked. Requires a full parking buffer at an unlock
+       in at least one round, and no snoop may wait at the port after an
+       unlock longer than the limit of the interface specification (62
+       cycles large, 30 small)
+     - both
    * - ``filter_set_cap``, ``_2``, ``_3``
      - snoop filter of 16 sets and 2 ways, cap 16, traffic on lines of two
        filter sets, seeds 39, 2 and 6; requires back-invalidation
@@ -502,6 +552,14 @@ reported as known and not counted.
        words, cores 1 and 2 store to the same lines, core 3 reads them, and
        half of the ReadShared grants are in S. Requires a data grant to a line
        that the block still holds, and reports the count per request
+     - both
+   * - ``stray_grant_held_lines``
+     - core 0 stores to and loads four shared lines in a loop and locks them
+       group after group, while the home node sends 13 data grants whose id
+       names no open request (alternately an id past the write-back buffers
+       and a write-back buffer id). STATUS bit 3 must be set, clear on a
+       write of 1 and stay clear on the other cores, and the loaded bytes are
+       checked by the TSO checker
      - both
    * - ``commit_counter``
      - core 0 alone stores to eight owned lines with a fence after every
@@ -786,49 +844,78 @@ more than four cycles in a row.
      - total, drain, walk and revisit cycles and ordered requests of each
        change, largest go-ahead
 
-The whole test list, 77 tests, was run on both builds with the revised change
-sequence (walk from the write, DRAINED and WALKED, COMMIT refused until
-RANK_CAP has been written), with the binary and command of "Status" below, and
-every test passes. The worst change of each time test is given below in
-cycles, as total (drain, walk, revisit, ordered requests).
+The worst change of each kind in the time tests of the latest ``make test``
+(see Status) is given below in cycles from the write to done. Every change is
+held to the limit, while the figure that a ``reconfig_time`` test prints is
+the worse of its way disables and modulus changes only.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - large
-     - small
+     - build
+     - modulus change
+     - way disable
+     - way enable
    * - ``reconfig_time_1``
-     - way disable 1,152 (1,084, 726, 68, 9)
-     - way disable 866 (842, 334, 24, 8)
+     - large
+     - 754
+     - 1,252
+     - 1,388
    * - ``reconfig_time_2``
-     - way disable 1,192 (1,178, 798, 14, 5)
-     - way disable 1,716 (1,696, 366, 20, 12)
+     - large
+     - 578
+     - 1,156
+     - 1,416
    * - ``reconfig_time_3``
-     - way disable 1,540 (1,528, 144, 12, 14)
-     - way disable 868 (844, 342, 24, 6)
+     - large
+     - 900
+     - 1,324
+     - 718
    * - ``dr18_dr19_change_time_1``
-     - way enable 1,920 (1,918, 2, 2, 13)
-     - way enable 798 (798, 2, 0, 7)
-   * - ``dr18_dr19_change_time_2``
-     - way enable 1,344 (1,342, 2, 2, 11)
-     - modulus change 874 (872, 2, 2, 6)
+     - large
+     - 1,474
+     - 1,154
+     - 560
+   * - ``reconfig_time_1``
+     - small
+     - 404
+     - 698
+     - 794
+   * - ``reconfig_time_2``
+     - small
+     - 350
+     - 568
+     - 540
+   * - ``reconfig_time_3``
+     - small
+     - 402
+     - 1,096
+     - 226
+   * - ``dr18_dr19_change_time_1``
+     - small
+     - 684
+     - 550
+     - 940
 
-In ``dr15_exception_fill`` the grant of the last line went out 682 cycles
-after the way disable in the large build and 350 in the small one, in the
-cycle in which WALKED was read, and the change was done 34 and 44 cycles
-later. In all four runs of the two exception tests, at most five ordinary
-write-back buffers (``WB_BUFFERS - 3``) held walk write-backs at once, and the
-walk reached that number. Outside the time tests, where the limit is not
-checked, one change of ``dr9_walk_snoops`` took longer than 2,000 cycles in
-the large build (a way enable, 2,106 cycles, all of it drain). In every change
-measured, the drain is the longer part. ``reconfig_time_2`` missed the limit
-with 2,136 cycles for a way disable on core 2 until a waiting CompAck got a
-turn on the snoop response channel under backpressure, and again with 2,046
-cycles on the small build while the walk kept fills to two write-back buffers
-for the whole drain.
-``reconfig_time_2`` is a known failure for its snoop answer figure only (see
-Status).
+In every change of the table the drain is nearly all of the total. The walks
+of the way disables took 318 to 714 cycles and ended within the drain.
+
+Outside the time tests the limit is not checked. In the same run the worst
+way enable of ``dr9_walk_snoops`` took 1,836 cycles (large) and 966 (small),
+and the worst change of ``dr16_back_to_back`` took 2,660 cycles (large) and
+1,222 (small).
+
+In an earlier run of the whole list, the grant of the last line in
+``dr15_exception_fill`` went out 682 cycles after the way disable in the large
+build and 350 in the small one, in the cycle in which WALKED was read, and
+the change was done 34 and 44 cycles later. In all four runs of the two
+exception tests, at most five ordinary write-back buffers
+(``WB_BUFFERS - 3``) held walk write-backs at once, and the walk reached that
+number. ``reconfig_time_2`` once missed the limit with 2,136 cycles for a way
+disable on core 2, until a waiting CompAck got a turn on the snoop response
+channel under backpressure, and again with 2,046 cycles on the small build
+while the walk kept fills to two write-back buffers for the whole drain.
 
 Stress tests
 ~~~~~~~~~~~~
@@ -921,14 +1008,14 @@ with no fence behind them are not measured. No target exists for it.
      - four
      - 70 percent, bounded
 
-Both builds ran the six stress tests, and every check of each passes except
-the snoop answer figure (see Status). Before a victim's
-write-back buffer waited for the MSHRs open on its line (design review row
-R12), four of the twelve runs stopped on the bound MSHR checker's
-one-transaction-per-line assertion during a way disable, and in three of them
-the home node also saw a WriteBack leave for a line whose ReadUnique or
-ReadUniquePrefetch was still open. The figures of the current design are
-these, the worst change as total (drain, walk, revisit, ordered requests).
+Before a victim's write-back buffer waited for the MSHRs open on its line
+(design review row R12), four of the twelve runs stopped on the bound MSHR
+checker's one-transaction-per-line assertion during a way disable, and in
+three of them the home node also saw a WriteBack leave for a line whose
+ReadUnique or ReadUniquePrefetch was still open.
+
+The figures below come from the latest ``make test`` (see Status). The worst
+change is given as total (drain, walk, revisit, ordered requests).
 
 .. list-table::
    :header-rows: 1
@@ -937,28 +1024,30 @@ these, the worst change as total (drain, walk, revisit, ordered requests).
      - large: worst change, worst store to visibility (cycles)
      - small: worst change, worst store to visibility (cycles)
    * - ``stress_reconfig_1``
-     - 1,878 (1,870, 140, 8, 15), 4,321
-     - 1,588 (1,586, 2, 2, 11), 2,222
+     - 2,414 (2,404, 136, 10, 17), 3,680
+     - 1,488 (1,486, 6, 2, 11), 1,964
    * - ``stress_reconfig_2``
-     - 1,472 (1,472, 2, 0, 15), 3,672
-     - 1,022 (1,022, 2, 0, 8), 2,651
+     - 2,820 (2,818, 6, 2, 15), 5,053
+     - 1,190 (1,188, 2, 2, 8), 2,465
    * - ``stress_reconfig_3``
-     - 1,962 (1,962, 2, 0, 14), 4,257
-     - 1,538 (1,538, 6, 0, 8), 2,957
+     - 1,912 (1,910, 6, 2, 7), 3,815
+     - 1,266 (1,266, 6, 0, 6), 3,432
    * - ``stress_reset_1``
-     - 1,858 (1,856, 12, 2, 17), 3,380
-     - 1,316 (1,316, 8, 0, 7), 2,537
+     - 1,688 (1,686, 2, 2, 13), 4,475
+     - 1,042 (1,040, 6, 2, 6), 2,173
    * - ``stress_reset_2``
-     - 1,846 (1,846, 2, 0, 18), 2,817
-     - 998 (998, 2, 0, 4), 1,952
+     - 1,864 (1,864, 6, 0, 19), 4,164
+     - 1,360 (1,358, 2, 2, 12), 2,119
    * - ``stress_reset_3``
-     - 1,620 (1,620, 2, 0, 15), 4,029
-     - 1,276 (1,276, 2, 0, 8), 2,934
+     - 2,266 (2,264, 2, 2, 20), 4,408
+     - 1,164 (1,162, 2, 2, 7), 1,835
 
-Every change of these runs was done within 2,000 cycles, and the runs whose
-outbound channels keep to the bounds of "Write-back budget" fail a change
-that takes longer. The margin is small on the large build, where the drain of
-the old-epoch groups is nearly all of each change.
+The other nine runs passed. In the large build ``stress_reconfig_1``,
+``stress_reconfig_2`` and ``stress_reset_3`` exceed the 2,000-cycle limit,
+nearly all of it in the drain of the old-epoch groups, and are listed in ``dv/tests/cases/known_failures.txt`` for their change time. The
+drains grew when snoop acceptance began to count the responses and data beats
+that the block owes, and the cause within the drain has not been found.
+``stress_reconfig_3`` is not held to the limit.
 
 Formal
 ------
