@@ -47,6 +47,13 @@ Harness
    * - ``dv/tb/hsb_stress_tests.cpp``
      - random reconfiguration, refused register accesses and resets under
        full snoop traffic, with their own firmware model
+   * - ``dv/tb/hsb_snoop_stall_tests.cpp``
+     - snoop traffic at the highest accepted rate under stalled outbound
+       channels, dirty snoops, write-back data and a full parking buffer
+   * - ``dv/tb/hsb_reset_snoop_tests.cpp``
+     - block resets while snoop or write-back data is owed
+   * - ``dv/tb/hsb_fill_keep_tests.cpp``
+     - grants that name no open request while the block holds its lines
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
 
@@ -141,6 +148,9 @@ configured stall stretch reaches, so only a home node that waits on the block
 can. It fails the test when the block refuses a grant (a beat on ``m_rdat`` or
 a dataless grant on ``m_rsp``) while ``m_srsp`` is stalled and fewer CompAcks
 are owed than the block has MSHRs, because every MSHR keeps its own CompAck.
+In the latest ``make test`` (see Status) a grant was offered with ``m_srsp``
+stalled in 21,054 cycles of the large build and 16,184 of the small one, and
+none was refused.
 
 Firmware
 ~~~~~~~~
@@ -212,7 +222,7 @@ is the last value it received. The private image of the reset core is reloaded
 from the home node, and AMO-pool checks are turned off in tests with resets.
 A home write that carries a store committed before a later reset of the block
 that sent it fails the run, because that reset lost the store and no transfer
-from before a reset may arrive after it.
+from before a reset may arrive after it. No test has made this check fire.
 
 The following are checked in every run:
 
@@ -402,6 +412,46 @@ reported as known and not counted.
      - the home node keeps a snoop ready for core 0 in every cycle during
        random traffic
      - both
+   * - ``stall_both_stretches``
+     - random traffic with store bursts on four cores while the home node
+       keeps eight snoops queued for every block, weighted to the shared
+       lines. ``m_srsp_ready`` and ``m_wdat_ready`` are low about half of the
+       time in stretches of up to 200 cycles. Requires a snoop answered with
+       data and a stretch of at least 100 cycles on each channel
+     - both
+   * - ``stall_srsp_only``, ``stall_wdat_only``
+     - as ``stall_both_stretches`` with only ``m_srsp_ready`` or only
+       ``m_wdat_ready`` stalled. The other channel must never be refused
+     - both
+   * - ``snoop_all_dirty``
+     - each core stores to batches of its own lines, each batch closed by a
+       fence, and the test snoops only lines that the block holds in M, in
+       bursts that keep the snoop port busy. Every message takes 1 to 4
+       cycles and the outbound channels are ready. Every such snoop must be
+       answered with data
+     - both
+   * - ``snoop_all_dirty_stretches``
+     - as ``snoop_all_dirty`` with both outbound channels stalled in
+       stretches as in ``stall_both_stretches``
+     - both
+   * - ``snoop_behind_writeback``
+     - core 0 stores to a region of one and a half caches, so every way is
+       dirty, and then keeps storing to the evicted first lines of the
+       region, so victims keep leaving. Snoops at the highest accepted rate
+       go to those lines, and way 5 of core 0 is disabled by the firmware
+       procedure. Requires a WriteBack during the way disable and
+       write-back beats on ``m_wdat`` while a snoop owes data
+     - both
+   * - ``park_full_unlock``
+     - in six rounds core 0 locks a group of ``GROUP_LINES`` lines of one
+       bank pair whose last grant the home node holds, and the home node
+       snoops every locked line. On the grant's release it snoops dirty lines
+       of the same bank pair and the last line. The next group is one line
+       whose prefetch is Nacked. Requires a full parking buffer at an unlock
+       in at least one round, and no snoop may wait at the port after an
+       unlock longer than the limit of the interface specification (62
+       cycles large, 30 small)
+     - both
    * - ``filter_set_cap``, ``_2``, ``_3``
      - snoop filter of 16 sets and 2 ways, cap 16, traffic on lines of two
        filter sets, seeds 39, 2 and 6; requires back-invalidation
@@ -502,6 +552,14 @@ reported as known and not counted.
        words, cores 1 and 2 store to the same lines, core 3 reads them, and
        half of the ReadShared grants are in S. Requires a data grant to a line
        that the block still holds, and reports the count per request
+     - both
+   * - ``stray_grant_held_lines``
+     - core 0 stores to and loads four shared lines in a loop and locks them
+       group after group, while the home node sends 13 data grants whose id
+       names no open request (alternately an id past the write-back buffers
+       and a write-back buffer id). STATUS bit 3 must be set, clear on a
+       write of 1 and stay clear on the other cores, and the loaded bytes are
+       checked by the TSO checker
      - both
    * - ``commit_counter``
      - core 0 alone stores to eight owned lines with a fence after every
@@ -786,49 +844,78 @@ more than four cycles in a row.
      - total, drain, walk and revisit cycles and ordered requests of each
        change, largest go-ahead
 
-The whole test list, 77 tests, was run on both builds with the revised change
-sequence (walk from the write, DRAINED and WALKED, COMMIT refused until
-RANK_CAP has been written), with the binary and command of "Status" below, and
-every test passes. The worst change of each time test is given below in
-cycles, as total (drain, walk, revisit, ordered requests).
+The worst change of each kind in the time tests of the latest ``make test``
+(see Status) is given below in cycles from the write to done. Every change is
+held to the limit, while the figure that a ``reconfig_time`` test prints is
+the worse of its way disables and modulus changes only.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - large
-     - small
+     - build
+     - modulus change
+     - way disable
+     - way enable
    * - ``reconfig_time_1``
-     - way disable 1,152 (1,084, 726, 68, 9)
-     - way disable 866 (842, 334, 24, 8)
+     - large
+     - 754
+     - 1,252
+     - 1,388
    * - ``reconfig_time_2``
-     - way disable 1,192 (1,178, 798, 14, 5)
-     - way disable 1,716 (1,696, 366, 20, 12)
+     - large
+     - 578
+     - 1,156
+     - 1,416
    * - ``reconfig_time_3``
-     - way disable 1,540 (1,528, 144, 12, 14)
-     - way disable 868 (844, 342, 24, 6)
+     - large
+     - 900
+     - 1,324
+     - 718
    * - ``dr18_dr19_change_time_1``
-     - way enable 1,920 (1,918, 2, 2, 13)
-     - way enable 798 (798, 2, 0, 7)
-   * - ``dr18_dr19_change_time_2``
-     - way enable 1,344 (1,342, 2, 2, 11)
-     - modulus change 874 (872, 2, 2, 6)
+     - large
+     - 1,474
+     - 1,154
+     - 560
+   * - ``reconfig_time_1``
+     - small
+     - 404
+     - 698
+     - 794
+   * - ``reconfig_time_2``
+     - small
+     - 350
+     - 568
+     - 540
+   * - ``reconfig_time_3``
+     - small
+     - 402
+     - 1,096
+     - 226
+   * - ``dr18_dr19_change_time_1``
+     - small
+     - 684
+     - 550
+     - 940
 
-In ``dr15_exception_fill`` the grant of the last line went out 682 cycles
-after the way disable in the large build and 350 in the small one, in the
-cycle in which WALKED was read, and the change was done 34 and 44 cycles
-later. In all four runs of the two exception tests, at most five ordinary
-write-back buffers (``WB_BUFFERS - 3``) held walk write-backs at once, and the
-walk reached that number. Outside the time tests, where the limit is not
-checked, one change of ``dr9_walk_snoops`` took longer than 2,000 cycles in
-the large build (a way enable, 2,106 cycles, all of it drain). In every change
-measured, the drain is the longer part. ``reconfig_time_2`` missed the limit
-with 2,136 cycles for a way disable on core 2 until a waiting CompAck got a
-turn on the snoop response channel under backpressure, and again with 2,046
-cycles on the small build while the walk kept fills to two write-back buffers
-for the whole drain.
-``reconfig_time_2`` is a known failure for its snoop answer figure only (see
-Status).
+In every change of the table the drain is nearly all of the total. The walks
+of the way disables took 318 to 714 cycles and ended within the drain.
+
+Outside the time tests the limit is not checked. In the same run the worst
+way enable of ``dr9_walk_snoops`` took 1,836 cycles (large) and 966 (small),
+and the worst change of ``dr16_back_to_back`` took 2,660 cycles (large) and
+1,222 (small).
+
+In an earlier run of the whole list, the grant of the last line in
+``dr15_exception_fill`` went out 682 cycles after the way disable in the large
+build and 350 in the small one, in the cycle in which WALKED was read, and
+the change was done 34 and 44 cycles later. In all four runs of the two
+exception tests, at most five ordinary write-back buffers
+(``WB_BUFFERS - 3``) held walk write-backs at once, and the walk reached that
+number. ``reconfig_time_2`` once missed the limit with 2,136 cycles for a way
+disable on core 2, until a waiting CompAck got a turn on the snoop response
+channel under backpressure, and again with 2,046 cycles on the small build
+while the walk kept fills to two write-back buffers for the whole drain.
 
 Stress tests
 ~~~~~~~~~~~~
@@ -921,14 +1008,14 @@ with no fence behind them are not measured. No target exists for it.
      - four
      - 70 percent, bounded
 
-Both builds ran the six stress tests, and every check of each passes except
-the snoop answer figure (see Status). Before a victim's
-write-back buffer waited for the MSHRs open on its line (design review row
-R12), four of the twelve runs stopped on the bound MSHR checker's
-one-transaction-per-line assertion during a way disable, and in three of them
-the home node also saw a WriteBack leave for a line whose ReadUnique or
-ReadUniquePrefetch was still open. The figures of the current design are
-these, the worst change as total (drain, walk, revisit, ordered requests).
+Before a victim's write-back buffer waited for the MSHRs open on its line
+(design review row R12), four of the twelve runs stopped on the bound MSHR
+checker's one-transaction-per-line assertion during a way disable, and in
+three of them the home node also saw a WriteBack leave for a line whose
+ReadUnique or ReadUniquePrefetch was still open.
+
+The figures below come from the latest ``make test`` (see Status). The worst
+change is given as total (drain, walk, revisit, ordered requests).
 
 .. list-table::
    :header-rows: 1
@@ -937,28 +1024,30 @@ these, the worst change as total (drain, walk, revisit, ordered requests).
      - large: worst change, worst store to visibility (cycles)
      - small: worst change, worst store to visibility (cycles)
    * - ``stress_reconfig_1``
-     - 1,878 (1,870, 140, 8, 15), 4,321
-     - 1,588 (1,586, 2, 2, 11), 2,222
+     - 2,414 (2,404, 136, 10, 17), 3,680
+     - 1,488 (1,486, 6, 2, 11), 1,964
    * - ``stress_reconfig_2``
-     - 1,472 (1,472, 2, 0, 15), 3,672
-     - 1,022 (1,022, 2, 0, 8), 2,651
+     - 2,820 (2,818, 6, 2, 15), 5,053
+     - 1,190 (1,188, 2, 2, 8), 2,465
    * - ``stress_reconfig_3``
-     - 1,962 (1,962, 2, 0, 14), 4,257
-     - 1,538 (1,538, 6, 0, 8), 2,957
+     - 1,912 (1,910, 6, 2, 7), 3,815
+     - 1,266 (1,266, 6, 0, 6), 3,432
    * - ``stress_reset_1``
-     - 1,858 (1,856, 12, 2, 17), 3,380
-     - 1,316 (1,316, 8, 0, 7), 2,537
+     - 1,688 (1,686, 2, 2, 13), 4,475
+     - 1,042 (1,040, 6, 2, 6), 2,173
    * - ``stress_reset_2``
-     - 1,846 (1,846, 2, 0, 18), 2,817
-     - 998 (998, 2, 0, 4), 1,952
+     - 1,864 (1,864, 6, 0, 19), 4,164
+     - 1,360 (1,358, 2, 2, 12), 2,119
    * - ``stress_reset_3``
-     - 1,620 (1,620, 2, 0, 15), 4,029
-     - 1,276 (1,276, 2, 0, 8), 2,934
+     - 2,266 (2,264, 2, 2, 20), 4,408
+     - 1,164 (1,162, 2, 2, 7), 1,835
 
-Every change of these runs was done within 2,000 cycles, and the runs whose
-outbound channels keep to the bounds of "Write-back budget" fail a change
-that takes longer. The margin is small on the large build, where the drain of
-the old-epoch groups is nearly all of each change.
+The other nine runs passed. In the large build ``stress_reconfig_1``,
+``stress_reconfig_2`` and ``stress_reset_3`` exceed the 2,000-cycle limit,
+nearly all of it in the drain of the old-epoch groups, and are listed in ``dv/tests/cases/known_failures.txt`` for their change time. The
+drains grew when snoop acceptance began to count the responses and data beats
+that the block owes, and the cause within the drain has not been found.
+``stress_reconfig_3`` is not held to the limit.
 
 Formal
 ------
@@ -1035,10 +1124,26 @@ together.
      - abc pdr, full
      - "valid entries differ from the queue window"
    * - Snoop lines leave the outbound queue whole, in push order and with
-       their own data.
+       their own data, and at most two write-back beats pass a queued snoop
+       line.
      - hsb_mshr_obq: 4 lines
      - abc pdr, full
-     - ``a_obq_order``, ``a_obq_whole_line``
+     - ``a_obq_order``, ``a_obq_whole_line``, ``a_obq_wb_ahead``
+   * - hsb_mshr keeps at most one transaction per line, and a fill comes only
+       from the entry that its id names, in its fill state, for its own line
+       and with no other transaction on that line.
+     - hsb_mshr: 4 MSHRs, 4 write-back buffers, one load port, 2-bit line
+       addresses, outbound queue and miss-return unit as cut points
+     - abc pdr, full
+     - ``a_fill_own_line`` and the one-transaction-per-line assertion of
+       ``hsb_mshr_checker``
+   * - A data grant that finds its line dirty or locked raises the error in
+       the next cycle and writes no data, state or tag, and the error is
+       raised for no other reason.
+     - hsb_l1_pipe, hsb_l1_state, hsb_l1_repl, hsb_l1_walk and
+       hsb_l1_guard, sizes of the lock proof below
+     - abc pdr, full
+     - ``a_keep_error``, ``a_error_from_keep``
    * - A write answered with PSLVERR changes no register, starts no change and
        raises no seal request. A change in progress goes on by itself only.
      - hsb_cfg: small build
@@ -1092,9 +1197,11 @@ on ``grp_one_group`` from an unreachable state. A full proof needs a
 strengthening invariant over the sequencer and the pipeline model of the
 wrapper, which is not written.
 
-Every proof passed. ``make formal JOBS=4`` took 1 min 48 s on a shared
-machine. The longest proof, the rank rule of hsb_sb, took 107 s of it, the
-hsb_l1 lock proof 40 s and the hsb_snp proof 7 s.
+Every proof passed. Before the hsb_mshr and keep proofs were added,
+``make formal JOBS=4`` took 1 min 48 s on a shared machine. The longest
+proof, the rank rule of hsb_sb, took 107 s of it, the hsb_l1 lock proof 40 s
+and the hsb_snp proof 7 s. The hsb_mshr proof takes 140 s and the keep proof
+19 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1146,6 +1253,17 @@ writes a serial number as its address.
 hsb_mshr_obq: lane b pushes only with lane a, the queue is pushed only with
 room for the lines, and a write-back request holds until ``wb_done``.
 
+hsb_mshr (the line addresses are narrowed by a definitions file of the proof
+alone):
+
+* One operation enters the L1 pipeline per cycle.
+* A fill evicts a dirty line only into its own write-back buffer, and the
+  way walk takes only its spare buffer.
+* A victim is a line that the cache holds.
+* A dirty victim never has a request for data open before its fill. The
+  top-level tests check the consequence with ``a_grant_not_kept`` in the L1
+  checker.
+
 hsb_cfg: APB accesses follow a setup cycle and hold their request through the
 access. ``sb_old_epoch``, ``l1_walk_done`` and the error inputs are free. The
 SB leaves reset empty, so reset counts as the drained cycle before the first
@@ -1153,7 +1271,7 @@ change.
 
 hsb_l1_repl: none.
 
-hsb_l1 (lock invariant):
+hsb_l1 (lock invariant, and the keep proof, which uses the same wrapper):
 
 * The maintenance tag copy is a register model with the behaviour of
   ``hsb_ram_sp`` (read data registered and held until the next read). Free
@@ -1207,6 +1325,42 @@ in hsb_l1_pipe (supplied, step 5), ``sb_old_epoch`` taken from entry 0 alone
 in hsb_sb (live epochs, step 6), and the ``sb_old_epoch`` test dropped from
 the end of the drain in hsb_cfg (epoch advance, step 5).
 
+Protocol model
+--------------
+
+The lock, park and Nack protocol is model-checked with rumur outside CI, in
+the configurations of the chapter "Protocol models". ``make model`` runs all
+of them, and ``make model-ranks`` runs the four-rank configuration alone.
+Every checker runs under ``ulimit -v`` at ``MODEL_MEMORY`` (8 GB unless set),
+because it keeps every state that it has seen and stops only when an
+allocation fails.
+
+The four-rank configuration has the size of the requirements: three blocks,
+groups of two lines and four ranks. Its lines are at addresses 0, 5, 2 and 7
+with ranks 0 to 3, so the pair 5 and 2 is crossed against address order. Each
+block makes one operation, the snoop filter has four sets of one way, no
+dirty line is evicted, and the cores are a scalarset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - states
+     - rules fired
+     - time
+     - peak memory
+     - result
+   * - four ranks
+     - 19,398,328
+     - 85,552,744
+     - 1,095 to 2,810 s, by machine load
+     - 2.1 GB
+     - no error
+
+With the lines of a group locked in the order in which they were chosen
+instead of rank order, a run of the same configuration with two blocks
+deadlocks after 22 steps.
+
 Running
 -------
 
@@ -1222,13 +1376,11 @@ plusarg ``+snoop_trace`` prints the snoop events of every block.
 Status
 ------
 
-``make test`` ran in a clean-clone run of ``.ci/run`` on the merged design,
-with the unit testbenches and every top-level test of both builds. The unit
-testbenches passed (31 and 14 cases on each build). The top-level results are
-below; they include ``partial_queue_and_buffer``, which was added after that
-run and run alone on both builds. Every check other than the snoop answer figure passed in
-every top-level test, and the nine known failures are listed in
-``dv/tests/cases/known_failures.txt`` for their answer figure only.
+The latest ``make test`` ran on the merged design before the seven snoop
+stall tests were added, with the unit testbenches and every other top-level
+test of both builds. The unit testbenches passed (``tb_sb`` 31 cases and
+``tb_grp`` 14 on each build). Every snoop answer was within the limit, and no
+test is listed as a known failure for its answer figure.
 
 .. list-table::
    :header-rows: 1
@@ -1236,62 +1388,98 @@ every top-level test, and the nine known failures are listed in
    * - build
      - passed
      - failed
-     - known failures
-   * - large, every test
-     - 69
+   * - large
+     - 78
+     - 3
+   * - small
+     - 81
      - 0
-     - 9
-   * - small, every test
-     - 69
-     - 0
-     - 9
+
+The three failures are ``stress_reconfig_1``, ``stress_reconfig_2`` and
+``stress_reset_3`` on the large build, which exceed the change limit (see
+Stress tests). They have since been listed in
+``dv/tests/cases/known_failures.txt`` for their change time.
 
 .. list-table::
    :header-rows: 1
 
-   * - figure, over every top-level test of ``make test``
+   * - figure, over every top-level test of that run
      - large
      - small
    * - snoops accepted
-     - 804,162
-     - 607,624
+     - 633,326
+     - 531,978
    * - snoops measured (neither parked nor Nacked, answered before the test
        ended)
-     - 790,995
-     - 597,118
+     - 620,551
+     - 521,631
    * - parked, Nacked
-     - 9,039, 4,068
-     - 7,334, 3,102
+     - 8,858, 3,861
+     - 7,228, 3,056
    * - largest answer time, cycles (limit 12)
-     - 36 (``stress_reconfig_3``)
-     - 46 (``stress_reconfig_3``)
+     - 12 (``random_mixed_2``)
+     - 12 (``random_mixed_1``)
    * - largest among snoops whose outbound channels stayed ready
-     - 9
-     - 9
+     - 12
+     - 11
    * - snoops answered late
-     - 35,130
-     - 25,721
-   * - tests with a snoop answered late
+     - 0
+     - 0
+
+The seven snoop stall tests pass on both builds. Their figures come from runs
+of those tests alone after that ``make test``. The full run of ``make test``
+that includes them, and the run of ``.ci/run`` on the final tree, are given in
+the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - largest answer, large
+     - largest answer, small
+   * - ``stall_both_stretches``
+     - 12
+     - 12
+   * - ``stall_srsp_only``
      - 9
      - 9
+   * - ``stall_wdat_only``
+     - 12
+     - 12
+   * - ``snoop_all_dirty``
+     - 10
+     - 10
+   * - ``snoop_all_dirty_stretches``
+     - 12
+     - 12
+   * - ``snoop_behind_writeback``
+     - 10
+     - 9
+   * - ``park_full_unlock``
+     - 10
+     - 10
 
-The same nine tests answer late on both builds: ``random_stall_heavy``,
-``reconfig_time_2``, ``stress_reconfig_1`` to ``_3``, ``stress_reset_1`` to
-``_3`` and ``dr18_dr19_change_time_2``. All of them hold ``m_srsp_ready`` low for long stretches, and no snoop
-whose outbound channels stayed ready took more than 9 cycles. The worst snoop
-of ``stress_reconfig_3`` and of ``random_stall_heavy`` (large) was traced with
-``+snoop_trace``. Both were plain SnpResp with no data, resolved by the
-pipeline within three cycles of acceptance, whose response then waited in the
-response queue behind six or seven responses of earlier snoops while a low
-``m_srsp_ready`` held the oldest of them (18 cycles in one case). Their own
-response was offered for at most one cycle before it was taken, so nearly all
-of the time is counted. The acceptance rule, which allows up to eight
-responses outstanding, does not bound that wait.
+In its bursts ``snoop_all_dirty`` reaches 49 to 55 accepted snoops per 100
+port cycles. In ``snoop_behind_writeback`` the way disable took 930 cycles
+(large) and 440 (small), with 169 and 83 WriteBacks, and write-back data was
+on ``m_wdat`` while snoop data was owed in 768 and 468 cycles.
+``park_full_unlock`` filled every parking slot in 6 of its 6 rounds on the
+large build and 4 of 6 on the small one. Its longest wait at the port after
+an unlock was 33 cycles (limit 62) and 14 cycles (limit 30), the last replay
+was answered 32 and 14 cycles after the unlock, and the next group's first
+ordered request left 43 and 29 cycles after it.
 
-The table counts the tests that existed at the time of that run. The four
-tests added later (``fill_all_locked``, ``fill_all_locked_one_way``,
-``prefetch_head_group`` and ``prefetch_head_group_change``) were run on
-their own on both builds, and the whole list was not run again.
+The answer checker was also run on the design as it was before the current
+acceptance rule. All seven stall tests failed on their answer figure there,
+with largest answers of 16 to 23 cycles. With the current answer definition,
+41 more tests of the large build and 37 more of the small one failed there on
+the answer figure alone (largest 17).
+
+Without the home node's duties at a block reset, the small build fails
+``dr25_reset_snoop_data`` at cycle 5,333, where line 0x10700 still waits and
+every core then queues on it, and ``dr25_reset_writeback_data`` at cycle
+5,108, where the ReadShared after the reset waits behind the write-back for
+ever.
 
 The DR5 tests make prefetches meet locked lines on purpose, so that some are
 Nacked and loads that joined them replay.
@@ -1315,15 +1503,16 @@ write-back buffer of both blocks then held a WriteBack waiting for its
 go-ahead, and each block had a granted fill waiting for a buffer, so neither
 sent the CompAck that the other's go-aheads waited for. With the current rule
 it passes on both builds, with all seven ordinary buffers of both blocks busy
-and 777 (large) and 539 (small) go-aheads held back.
+and, in the latest ``make test``, 699 (large) and 414 (small) go-aheads held
+back.
 
-``copy_stream_cold`` passes on both builds: 3,987 of the 4,000 destination
-lines (large) and 3,963 (small) were first installed by ReadUniquePrefetch
-and the rest by ordered ReadUnique.
+In the latest ``make test``, 3,981 of the 4,000 destination lines of
+``copy_stream_cold`` (large) and 3,957 (small) were first installed by
+ReadUniquePrefetch and the rest by ordered ReadUnique.
 
-``fill_line_present`` reaches a data grant to a line that the block still
-holds 65 times in the large build (12 ordered ReadUnique, 53
-ReadUniquePrefetch) and 51 times in the small one (12 and 39). Every log
+In the same run ``fill_line_present`` reached a data grant to a line that the
+block still holds 54 times in the large build (12 ordered ReadUnique, 42
+ReadUniquePrefetch) and 57 times in the small one (15 and 42). Every log
 gives the same count for its own test.
 
 Measured figures
@@ -1331,7 +1520,7 @@ Measured figures
 
 Store throughput is the lowest of the four cores, in committed stores a
 cycle. The write ratio is stores per data-array line write over the four
-cores.
+cores. Every figure comes from the latest ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1358,8 +1547,8 @@ cores.
      - 0.500
    * - ``copy_stream_cold``
      - none
-     - 0.872
-     - 0.520
+     - 0.944
+     - 0.538
    * - ``write_count_groups``
      - at least 8 stores a write
      - 31.7
@@ -1658,10 +1847,9 @@ must move with its code.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the data of the large build's 78 top-level
-tests (68 passed in the clean-clone run of ``.ci/run``, nine known failures for
-their snoop answer figure ran to their end, and ``partial_queue_and_buffer``
-was run alone after it).
+Measured by ``make coverage`` on the data of an earlier run of the large
+build's 78 top-level tests. The tests added since, the snoop stall tests
+among them, are not in these figures.
 
 .. list-table::
    :header-rows: 1
@@ -1750,7 +1938,8 @@ checkers. A hit is a cycle in which the property held, summed over the four
 cores and both load ports.
 The hits of ``c_fill_all_locked`` were read from the coverage data of its
 two tests alone, which were added after the run that gave the other
-figures.
+figures. ``c_obq_wb_ahead_two`` was added after both, and its hits have not
+been measured.
 
 .. list-table::
    :header-rows: 1
@@ -1819,9 +2008,10 @@ figures.
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
      - 10 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 4)
-   * - ``hsb_l1_checker.c_fill_keep``
-     - a data grant that finds its line present dirty or locked and keeps it
-     - 0 (known miss)
+   * - ``hsb_mshr_checker.c_obq_wb_ahead_two``
+     - a snoop line leaves the outbound queue after exactly two write-back
+       beats passed it, the most that ``a_obq_wb_ahead`` allows
+     - not measured
    * - ``hsb_l1_checker.c_fill_without_buffer``
      - a fill with no write-back buffer that takes a clean or invalid way
      - 1,792
@@ -1861,15 +2051,11 @@ figures.
 Known misses
 ~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - point
-     - reason
-   * - ``c_fill_keep``
-     - No test delivers a data grant for a line that the block holds dirty
-       or locked. ``fill_line_present`` reaches grants to present lines only
-       in clean states.
+``dv/coverage/known_misses.txt`` lists no cover point. A data grant that finds
+its line dirty or locked cannot occur (see the interface specification,
+"Errors"), so it is no longer a cover point. ``a_grant_not_kept`` in the L1
+checker asserts that it never happens, and the keep proof covers the block's
+answer should it happen.
 
 Run time
 ~~~~~~~~
@@ -1891,10 +2077,7 @@ Not covered
   the ports.
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
-* The cover point listed as a known miss under Coverage, and the RTL points
-  listed there as not reached.
+* The RTL points listed as not reached under Coverage.
 * Functional coverage beyond the counters printed in each log.
-* Full proofs of hsb_grp and hsb_snp, whose proofs are bounded, a proof of
-  the answer time of a parked snoop after the unlock, and a proof of the lock
-  rules of hsb_l1 (a locked line is never evicted, downgraded or supplied),
-  which only its bound checker asserts.
+* A full proof of hsb_grp, whose proofs are bounded, and a proof of the
+  answer time of a parked snoop after the unlock.
