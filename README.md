@@ -143,14 +143,14 @@ requirements of the block.
 | stores per line write, same stream, no coalescing / youngest entry only | none | 1.0 / 1.0 | 1.0 / 1.0 |
 | committed stores a cycle, copy into lines that no block holds, home latency 20 cycles (slowest core) | none | 0.944 | 0.538 |
 | lines of that copy first owned through ReadUniquePrefetch | none | 3,981 of 4,000 | 3,957 of 4,000 |
-| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,836 | 978 |
-| the same, every line of the way dirty, a limit for each change (`dr18_dr19_change_time_1`, `_2`) | at most 2,000 | 1,432 | 780 |
-| the same, worst over every other reconfiguration test (`dr16_back_to_back`) | none | 2,382 | 1,658 |
-| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | at most 2,000 in the first | 1,878 / 1,962 | 1,588 / 1,538 |
-| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 4,321 / 4,257 | 2,934 / 2,957 |
-| largest answer time of a snoop to an unlocked line, cycles, over every top-level test (`stress_reconfig_3`, missed, see known issues) | at most 12 | 36 | 46 |
-| the same, among snoops whose outbound channels stayed ready | at most 12 | 9 | 9 |
-| snoops measured of those accepted, over every top-level test | none | 790,995 of 804,162 | 597,118 of 607,624 |
+| cycles from a WAY_ENABLE or RANK_CAP write to STATUS done, full store and snoop traffic (`reconfig_time_1` to `_3`) | at most 2,000 | 1,416 | 1,096 |
+| the same, every line of the way dirty, a limit for each change (`dr18_dr19_change_time_1`, `_2`) | at most 2,000 | 1,730 | 940 |
+| the same, worst over every other reconfiguration test (`dr16_back_to_back`) | none | 2,660 | 1,222 |
+| the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | at most 2,000 in the first | 2,820 (missed, see known issues) / 1,912 | 1,488 / 1,266 |
+| cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 5,053 / 3,815 | 2,465 / 3,432 |
+| largest answer time of a snoop to an unlocked line, cycles, over every top-level test, outbound channels ready or not | at most 12 | 12 | 12 |
+| the same, among snoops whose outbound channels stayed ready | at most 12 | 12 | 11 |
+| snoops measured of those accepted, over every top-level test | none | 709,003 of 723,095 | 596,142 of 607,357 |
 
 A change is done once the old epoch has drained and the walk has finished,
 with the revisits that follow the drain. In every figure above the drain is
@@ -169,11 +169,18 @@ stress tests `stress_reconfig_*` and `stress_reset_*`, whose random firmware
 mixes way disables, way enables and cap changes (see the verification chapter
 for how each measures). The snoop answer time is measured by a bound checker
 on every snoop that was neither parked nor Nacked, from its acceptance to its
-response transfer on `m_srsp`, as the interface specification defines it
-(Snoop answer time). The runner prints the largest over the run beside the
+response transfer on `m_srsp` and, for a SnpRespData, its last data beat on
+`m_wdat`, without the cycles in which the L2 side refused a transfer on a
+channel where the snoop still waited, as the interface specification defines
+it (Snoop answer time). The runner prints the largest over the run beside the
 largest among snoops whose outbound channels stayed ready. A late answer is
-counted and fails the test at its end, so every test of this run ran to its
-end and gave the other figures of the table.
+counted and fails the test at its end. The figures are those of the `make
+test` of the `.ci/run` described below, in which every top-level test ran to
+its end. The stall tests `stall_*`, `snoop_all_dirty*`,
+`snoop_behind_writeback` and `park_full_unlock` hold the outbound channels
+low for stretches of up to 200 cycles, fill `m_wdat` with write-back data or
+unlock a full parking buffer under dirty snoops, and answered within 12 cycles
+on both builds.
 
 ### Mutants
 
@@ -333,7 +340,15 @@ not run again on the present RTL.
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- CHANGE_TIME_ITEM
+- The 2,000-cycle change limit is missed on the large build by
+  `stress_reconfig_1` (2,414 cycles), `stress_reconfig_2` (2,820) and
+  `stress_reset_3` (2,266), which are known failures for their change time.
+  Every other check of these tests passes, the small build meets the limit
+  in them (1,488, 1,190 and 1,164 cycles), and so do `reconfig_time_1` to
+  `_3` and `dr18_dr19_change_time_1` and `_2` on both builds. The three tests
+  met it (1,878, 1,472 and 1,620) before the snoop acceptance rule began to
+  count the responses and data beats owed, and the extra time is all drain.
+  SECOND_ATTEMPT
 - `dr16_back_to_back` (a rewrite of RANK_CAP with its own value, not held to
   the limit) took 2,660 cycles on the large build (2,382 before the snoop
   acceptance rule), nearly all of it drain, with 14 ordered requests. A
