@@ -348,7 +348,17 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   `_3` and `dr18_dr19_change_time_1` and `_2` on both builds. The three tests
   met it (1,878, 1,472 and 1,620) before the snoop acceptance rule began to
   count the responses and data beats owed, and the extra time is all drain.
-  SECOND_ATTEMPT
+  Measurements on the three tests showed that the write-back hold of the
+  rule never held a ready write-back and that replays going first cost only
+  100 to 240 waiting cycles a block. The rule waits for every charged snoop's
+  result after a charge close to the limit and takes every line to arrive
+  six cycles after the present cycle, so about three snoops are accepted in
+  six cycles instead of four. A second attempt kept an arrival count for each
+  charged snoop and a bound of 10 for new snoops, which brought the three
+  tests to 1,670, 1,844 and 1,832 cycles but took `reconfig_time_3` to 2,258
+  and `stress_reset_1` to 2,488, so it was not taken. Each test reports the
+  worst of about 50 changes on one seed, and that figure moved by up to 500
+  cycles with each small change of the rule's timing.
 - `dr16_back_to_back` (a rewrite of RANK_CAP with its own value, not held to
   the limit) took 2,660 cycles on the large build (2,382 before the snoop
   acceptance rule), nearly all of it drain, with 14 ordered requests. A
