@@ -139,7 +139,8 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - budget
      - The RAM wrapper stacks two 64 x 256 macros; layout runs unit by unit.
      - ``make synth SYN_UNIT=l1 SYN_BUILD=small`` maps each bank to two
-       stacked macros; layout not run yet
+       stacked macros; ``make pnr`` lays out units and submodules one at a
+       time (the layout chapter lists the runs and which have finished)
    * - DR15
      - The cap is already 512 and way 7 is disabled, so M does not change. A
        fill exception keyed on a power-of-two number of old ways lets an

@@ -184,9 +184,11 @@ on both builds.
 
 ### Mutants
 
-`make mutants` ran the 30 rows of the mutant table on every unit on a clean
-clone of the final RTL, with eight jobs and eight rows at a time on an
-eight-processor machine. It passed.
+`make mutants` ran the 30 rows of the mutant table on every unit in the
+`.ci/run` of a clean clone described below, with eight jobs and eight rows
+at a time on an eight-processor machine. It passed. Row M21 left the table
+when its line in `hsb_snp` was rewritten with the snoop acceptance rule, and
+a later draw added M34 in `hsb_grp`.
 
 | result | rows |
 |---|---|
@@ -195,9 +197,8 @@ eight-processor machine. It passed.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-The unchanged tree was built in 152 s and the rows took 737 s, while
-another build shared the machine. The longest rows were the `hsb_sb` unit
-rows (up to 6.6 minutes) and M11 (3.4 minutes of proof).
+The unchanged tree was built in 154 s and the rows took 756 s, while a
+synthesis and a layout run shared the machine.
 
 ### Synthesis
 
@@ -416,7 +417,12 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   shorter dependence would go unnoticed.
 - Line coverage counts only procedural code, because Verilator puts no line
   point on a continuous assignment.
-- CI_ITEM
+- `.ci/run` passed on a clean clone with no HOME in 31.3 minutes on an
+  eight-processor machine that a whole-block synthesis and a layout run
+  shared (lint, elab, test and coverage about 13 minutes, the 14 proofs
+  3.5, the mutant rows 15), a little over the half hour that CI aims at. It
+  ran on the tree before the last documentation changes, and it has not
+  been timed on fewer processors.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
