@@ -278,17 +278,53 @@ builds.
      - unrouted
      - run time
      - peak memory
+   * - ``mshr_arb``
+     - 383
+     - 32.9
+     - 46.3 %
+     - 1,005.3
+     - 65.1
+     - 1,277.2
+     - 56.3
+     - 0
+     - 0
+     - 3 min
+     - 1.1 GB
    * - ``cfg``
-     - 2,287
-     - 276.7
-     - 43.8 %
-     - 867.3
-     - 5.7
-     - 1,240.3
-     - 22.2
+     - 2,314
+     - 281.3
+     - 44.3 %
+     - 818.8
+     - 7.6
+     - 1,185.5
+     - 23.1
      - 0
      - 0
-     - 81 min
+     - 4 min
+     - 1.9 GB
+   * - ``l1_guard``
+     - 3,009
+     - 326.6
+     - 41.9 %
+     - 995.1
+     - 245.8
+     - 1,268.3
+     - 143.1
+     - 0
+     - 0
+     - 4 min
+     - 1.5 GB
+   * - ``l1_repl``
+     - 5,814
+     - 821.9
+     - 40.9 %
+     - 432.9
+     - 18.7
+     - 1,015.5
+     - 26.3
+     - 0
+     - 0
+     - 12 min
      - 3.1 GB
    * - ``fwd``
      - 6,195
@@ -314,9 +350,34 @@ builds.
      - 0
      - 24 min
      - 4.0 GB
+   * - ``sq``
+     - 30,521
+     - 3,603.4
+     - 43.2 %
+     - 531.0
+     - 79.6
+     - 1,218.9
+     - 36.7
+     - 0
+     - 0
+     - 120 min
+     - 9.9 GB
 
-The ``cfg``, ``fwd`` and ``snp`` runs pass. The first ``fwd`` run stopped at
-pin placement, because its 1,600 pins need 153.6 um of die edge and a die at
-40 percent utilization has 149.1 um. The utilization above is that of the
-placed cells after the flow's repairs. The other runs have not finished, so
-``make pnr`` has not passed for the block.
+These runs pass. The ``cfg`` row is the run of the present RTL, with the L1
+error input. The ``snp`` row was laid out before the snoop acceptance rule
+was added to hsb_snp and has not been run again. The first ``fwd`` run
+stopped at pin placement, because its 1,600 pins need 153.6 um of die edge
+and a die at 40 percent utilization has 149.1 um. The utilization above is
+that of the placed cells after the flow's repairs.
+
+The ``sb_line`` run stopped in clock tree synthesis. Each of its 512 data
+bits goes from an input port through a byte-write multiplexer to a flop, and
+with the minimum input delay of 50 ps every one of those paths missed hold
+by up to 50 ps once the clock tree was in place. The repair inserted 1,269
+hold buffers and then reached the flow's limit on inserted buffers (RSZ-0060).
+In the block the data comes from flops on the same clock tree, so the
+constraint rather than the logic sets this figure, but no change to the
+constraint or the run has been tried yet.
+
+The other runs of the table above have not finished, so ``make pnr`` has not
+passed for the block.

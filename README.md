@@ -297,14 +297,16 @@ on. The runs below have finished and pass; the rest of the list in
 
 | run | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| hsb_cfg, large build | 2,287 | 276.7 | 43.8 % | 867.3 / 1,240.3 | 5.7 / 22.2 | 0 | 0 |
+| hsb_mshr_arb, widest instance | 383 | 32.9 | 46.3 % | 1,005.3 / 1,277.2 | 65.1 / 56.3 | 0 | 0 |
+| hsb_cfg, large build | 2,314 | 281.3 | 44.3 % | 818.8 / 1,185.5 | 7.6 / 23.1 | 0 | 0 |
+| hsb_l1_guard, large build | 3,009 | 326.6 | 41.9 % | 995.1 / 1,268.3 | 245.8 / 143.1 | 0 | 0 |
+| hsb_l1_repl, large build | 5,814 | 821.9 | 40.9 % | 432.9 / 1,015.5 | 18.7 / 26.3 | 0 | 0 |
 | hsb_fwd, large build | 6,195 | 674.1 | 40.9 % | 1,091.1 / 1,316.8 | 15.0 / 23.4 | 0 | 0 |
 | hsb_snp, large build | 9,912 | 1,271.0 | 43.4 % | 822.4 / 1,190.1 | 17.6 / 14.4 | 0 | 0 |
 | hsb_sq, `SQ_ENTRIES=16` | 30,521 | 3,603.4 | 43.2 % | 531.0 / 1,218.9 | 79.6 / 36.7 | 0 | 0 |
 
-The hsb_cfg and hsb_snp rows were laid out before the L1 error input of
-hsb_cfg and the snoop acceptance rule of hsb_snp were added, and have not
-been run again since. The hsb_sq run took 120 minutes and 9.9 GB.
+The hsb_snp row was laid out before the snoop acceptance rule was added and
+has not been run again. The hsb_sq run took 120 minutes and 9.9 GB.
 
 ### Gate-level tests
 
@@ -367,12 +369,17 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   cycles each while other harts hold the same lines locked). Two earlier
   attempts (each lock waiting only for the prefetch of its own line, and a
   second probe of the next group's lines) did not shorten it.
-- Layout: the runs in the Place and route table pass. The submodule runs of
-  hsb_sb, hsb_l1 and hsb_mshr, the run of hsb_grp at 16 SB entries and the
-  runs of hsb_mshr and hsb_mshr_obq at their new queue depth have not
-  finished (`doc/layout.rst` lists them with their sizes, about 390,000 cells
-  in all, more than ten hours of runs on this machine), and hsb_cfg and
-  hsb_snp have not been laid out again since their RTL changed. The pin
+- Layout: the runs in the Place and route table pass. The other submodule
+  runs of hsb_sb, hsb_l1 and hsb_mshr, the run of hsb_grp at 16 SB entries
+  and the runs of hsb_mshr and hsb_mshr_obq at their new queue depth have
+  not finished (`doc/layout.rst` lists them with their sizes, about 390,000
+  cells in all, more than ten hours of runs on this machine), and hsb_snp
+  has not been laid out again since its RTL changed. The first run of
+  hsb_sb_line stopped in clock tree synthesis: its 512 data inputs go
+  through a byte multiplexer straight to flops and missed hold by up to
+  50 ps against the 50 ps minimum input delay, and the repair reached the
+  flow's limit of inserted buffers after 1,269 of them. No second attempt
+  has been made. The pin
   counts of several submodules (up to 20,174 for hsb_sb_forward) give dies
   at 1 to 8 percent utilization whose run time is not known.
 - SYNTH_ITEM
