@@ -223,26 +223,29 @@ config, with the default parameters of the unit, which are those of the large
 build. `syn/report.py` prints the figures and fails on a missing or
 unreadable report or on negative slack.
 
-The table gives the whole block as measured by `make synth`, with each
-unit's cells, area and the worst path that ends in it. Slack is in
-picoseconds, area in square micrometres including the macros. Synthesis took
-36 minutes and the whole target about 41, wall-clock on a machine shared
-with other builds.
+The table gives the whole block of the present RTL as measured by `make
+synth`, with each unit's cells, area and the worst path that ends in it.
+Slack is in picoseconds, area in square micrometres including the macros.
+The whole target took about 44 minutes wall-clock (31 minutes of it in ABC)
+on a machine shared with a layout run and the tests.
 
 | unit | cells | area | setup WC | setup BC | hold WC | hold BC |
 |---|---|---|---|---|---|---|
-| hsb_sq | 108,166 | 13,070 | 1,038.9 | 1,526.0 | 59.5 | 48.7 |
-| hsb_sb | 413,931 | 46,448 | 593.8 | 1,521.5 | 101.6 | 49.9 |
-| hsb_grp | 47,145 | 5,011 | 282.3 | 1,437.4 | 100.8 | 49.4 |
-| hsb_fwd | 3,762 | 502 | 1,121.8 | 1,785.3 | 32.6 | 36.7 |
-| hsb_l1 | 108,962 | 40,736 | 259.2 | 1,417.8 | 57.3 | 16.4 |
-| hsb_mshr | 159,576 | 21,119 | 247.2 | 1,412.8 | 82.9 | 45.3 |
-| hsb_snp | 8,540 | 1,164 | 1,110.6 | 1,826.3 | 53.3 | 37.2 |
-| hsb_cfg | 1,940 | 259 | 542.4 | 1,516.0 | 65.5 | 50.4 |
-| hsb_top | 32 | 3 | 972.1 | 1,319.3 | 87.8 | 43.2 |
-| total | 852,054 | 128,312 | 247.2 | 1,319.3 | 32.6 | 16.4 |
+| hsb_sq | 106,250 | 12,907 | 1,037.9 | 1,529.1 | 59.5 | 48.7 |
+| hsb_sb | 412,835 | 46,471 | 673.0 | 1,536.0 | 101.6 | 49.9 |
+| hsb_grp | 46,975 | 5,023 | 274.7 | 1,428.2 | 98.0 | 48.9 |
+| hsb_fwd | 3,851 | 512 | 1,234.3 | 1,818.7 | 32.6 | 36.7 |
+| hsb_l1 | 117,515 | 41,886 | 306.4 | 1,372.9 | 57.3 | 16.5 |
+| hsb_mshr | 134,282 | 17,992 | 249.6 | 1,411.0 | 69.1 | 45.3 |
+| hsb_snp | 9,183 | 1,241 | 1,241.2 | 1,778.1 | 61.6 | 37.2 |
+| hsb_cfg | 1,930 | 258 | 498.9 | 1,516.4 | 65.5 | 47.7 |
+| hsb_top | 32 | 3 | 1,074.5 | 1,323.2 | 87.8 | 43.2 |
+| total | 832,853 | 126,292 | 249.6 | 1,323.2 | 32.6 | 16.5 |
 
-The block meets 400 MHz at both corners before placement. The first run of
+Against the RTL before the overlapped walk and the snoop acceptance rule
+(852,054 cells), hsb_mshr lost 25,294 cells with its outbound queue of six
+lines instead of twelve, and hsb_l1 gained 8,553 with the overlapped walk
+and its guards. The block meets 400 MHz at both corners before placement. The first run of
 the whole block missed it by 774.1 ps at the slow corner. Every failing path
 started at `cfg_walk_way`, which the area script buffered inside hsb_l1_walk
 as a chain of about 35 buffers because it selected the way of all 128 sets,
@@ -382,7 +385,6 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   has been made. The pin
   counts of several submodules (up to 20,174 for hsb_sb_forward) give dies
   at 1 to 8 percent utilization whose run time is not known.
-- SYNTH_ITEM
 - Gate-level tests of hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg ran on the RTL
   before the snoop acceptance rule and the L1 error path and were not run
   again. The hsb_sb netlist took 22 minutes to convert, close to the
