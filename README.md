@@ -385,6 +385,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   has been made. The pin
   counts of several submodules (up to 20,174 for hsb_sb_forward) give dies
   at 1 to 8 percent utilization whose run time is not known.
+- `make synth` maps the block with ABC's area script, because the speed
+  script had not mapped the SB after half an hour before its split, and the
+  whole block has not been run with the speed script since. Its timing is
+  before placement and without wire load, and only the units laid out in
+  the Place and route table have timing after routing.
 - Gate-level tests of hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg ran on the RTL
   before the snoop acceptance rule and the L1 error path and were not run
   again. The hsb_sb netlist took 22 minutes to convert, close to the
