@@ -318,16 +318,16 @@ synth SYN_UNIT=<unit> SYN_BUILD=small`), puts its netlist in place of the
 unit's RTL in the small build of the top-level testbench, and runs one
 top-level test with four instances on the home node, the TSO and
 final-memory checks on. The bound checkers that look inside the substituted
-unit are left out, and each run prints which. Every unit passes. The
-figures were measured on the RTL before the snoop acceptance rule and the
-L1 error path; hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg have not been run at
-gate level since.
+unit are left out, and each run prints which. Every unit passes. The rows of
+hsb_snp and hsb_cfg are runs of the present RTL; the other rows were run
+before the snoop acceptance rule and the L1 error path, which changed only
+hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg among the units.
 
 | unit | cells | conversion | test | cycles | result |
 |---|---|---|---|---|---|
-| hsb_cfg | 1,895 | 16 s | `firmware_way_disable` | 8,509 | pass |
+| hsb_cfg | 1,899 | not timed | `firmware_way_disable` | 8,713 | pass |
 | hsb_fwd | 1,980 | 23 s | `random_mixed_3` | 13,060 | pass |
-| hsb_snp | 5,048 | 23 s | `dr2_park_full` | 13,739 | pass |
+| hsb_snp | 5,754 | not timed | `dr2_park_full` | 13,700 | pass |
 | hsb_grp | 25,201 | 53 s | `random_mixed_2` | 13,016 | pass |
 | hsb_sq | 34,596 | 85 s | `random_mixed_1` | 12,783 | pass |
 | hsb_mshr | 121,142 | 511 s | `fill_no_wb_buffer` | 11,348 | pass |
@@ -390,9 +390,8 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   whole block has not been run with the speed script since. Its timing is
   before placement and without wire load, and only the units laid out in
   the Place and route table have timing after routing.
-- Gate-level tests of hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg ran on the RTL
-  before the snoop acceptance rule and the L1 error path and were not run
-  again. The hsb_sb netlist took 22 minutes to convert, close to the
+- Gate-level tests of hsb_mshr and hsb_l1 ran on the RTL before the snoop
+  acceptance rule and the L1 error path and were not run again. The hsb_sb netlist took 22 minutes to convert, close to the
   half-hour mark past which its submodules would have to be substituted
   instead. Verilator simulates two states, so only `make netlist-reset`
   checks unknown values.
