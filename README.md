@@ -197,8 +197,8 @@ a later draw added M34 in `hsb_grp`.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-The unchanged tree was built in 154 s and the rows took 756 s, while a
-synthesis and a layout run shared the machine.
+In that run the rows took 572 s after the unchanged tree was built, while a
+layout run and a gate-level build shared the machine.
 
 ### Synthesis
 
@@ -319,7 +319,7 @@ unit's RTL in the small build of the top-level testbench, and runs one
 top-level test with four instances on the home node, the TSO and
 final-memory checks on. The bound checkers that look inside the substituted
 unit are left out, and each run prints which. Every unit passes. The rows of
-hsb_snp and hsb_cfg are runs of the present RTL; the other rows were run
+hsb_snp, hsb_cfg and hsb_l1 are runs of the present RTL; the other rows were run
 before the snoop acceptance rule and the L1 error path, which changed only
 hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg among the units.
 
@@ -331,7 +331,7 @@ hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg among the units.
 | hsb_grp | 25,201 | 53 s | `random_mixed_2` | 13,016 | pass |
 | hsb_sq | 34,596 | 85 s | `random_mixed_1` | 12,783 | pass |
 | hsb_mshr | 121,142 | 511 s | `fill_no_wb_buffer` | 11,348 | pass |
-| hsb_l1 | 80,032 | 292 s | `way_disable_locked` | 3,605 | pass |
+| hsb_l1 | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
 | hsb_sb | 186,190 | 1,316 s | `abc_pattern` | 10,555 | pass |
 
 `make netlist-reset` simulates the small build's whole netlist (453,270 cells
@@ -390,8 +390,8 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   whole block has not been run with the speed script since. Its timing is
   before placement and without wire load, and only the units laid out in
   the Place and route table have timing after routing.
-- Gate-level tests of hsb_mshr and hsb_l1 ran on the RTL before the snoop
-  acceptance rule and the L1 error path and were not run again. The hsb_sb netlist took 22 minutes to convert, close to the
+- The gate-level test of hsb_mshr ran on the RTL before the snoop acceptance
+  rule and was not run again. The hsb_sb netlist took 22 minutes to convert, close to the
   half-hour mark past which its submodules would have to be substituted
   instead. Verilator simulates two states, so only `make netlist-reset`
   checks unknown values.
@@ -430,12 +430,11 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   shorter dependence would go unnoticed.
 - Line coverage counts only procedural code, because Verilator puts no line
   point on a continuous assignment.
-- `.ci/run` passed on a clean clone with no HOME in 31.3 minutes on an
-  eight-processor machine that a whole-block synthesis and a layout run
-  shared (lint, elab, test and coverage about 13 minutes, the 14 proofs
-  3.5, the mutant rows 15), a little over the half hour that CI aims at. It
-  ran on the tree before the last documentation changes, and it has not
-  been timed on fewer processors.
+- `.ci/run` passed on a clean clone with no HOME in 25.6 minutes on an
+  eight-processor machine that a layout run and a gate-level build shared
+  (the 14 proofs took about 3 minutes and the mutant rows about 12), on the
+  tree before the last documentation changes. It has not been timed on
+  fewer processors.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
