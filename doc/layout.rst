@@ -326,6 +326,18 @@ builds.
      - 0
      - 12 min
      - 3.1 GB
+   * - ``mshr_alloc``
+     - 11,242
+     - 1,182.4
+     - 43.9 %
+     - 26.5
+     - 116.4
+     - 804.6
+     - 83.5
+     - 0
+     - 0
+     - 25 min
+     - 4.4 GB
    * - ``fwd``
      - 6,195
      - 674.1

@@ -1677,9 +1677,9 @@ to ``convert.log``), and the C++ build of the model and the testbench follows
 it. Run time is wall-clock for the test alone. Every figure comes from the
 build and test steps of ``make netlist-test NETLIST_UNIT=<unit>`` on a machine
 shared with other builds, on the RTL before the snoop acceptance rule and the
-L1 error path. hsb_snp, hsb_cfg and hsb_l1 were run again on the present
-RTL and passed the same tests, with 5,754, 1,899 and 79,966 cells and 13,700,
-8,713 and 3,352 test cycles.
+L1 error path. hsb_snp, hsb_cfg, hsb_l1 and hsb_mshr were run again on the
+present RTL and passed the same tests, with 5,754, 1,899, 79,966 and 95,117
+cells and 13,700, 8,713, 3,352 and 11,432 test cycles.
 
 .. list-table::
    :header-rows: 1

@@ -304,12 +304,16 @@ on. The runs below have finished and pass; the rest of the list in
 | hsb_cfg, large build | 2,314 | 281.3 | 44.3 % | 818.8 / 1,185.5 | 7.6 / 23.1 | 0 | 0 |
 | hsb_l1_guard, large build | 3,009 | 326.6 | 41.9 % | 995.1 / 1,268.3 | 245.8 / 143.1 | 0 | 0 |
 | hsb_l1_repl, large build | 5,814 | 821.9 | 40.9 % | 432.9 / 1,015.5 | 18.7 / 26.3 | 0 | 0 |
+| hsb_mshr_alloc, large build | 11,242 | 1,182.4 | 43.9 % | 26.5 / 804.6 | 116.4 / 83.5 | 0 | 0 |
 | hsb_fwd, large build | 6,195 | 674.1 | 40.9 % | 1,091.1 / 1,316.8 | 15.0 / 23.4 | 0 | 0 |
 | hsb_snp, large build | 9,912 | 1,271.0 | 43.4 % | 822.4 / 1,190.1 | 17.6 / 14.4 | 0 | 0 |
 | hsb_sq, `SQ_ENTRIES=16` | 30,521 | 3,603.4 | 43.2 % | 531.0 / 1,218.9 | 79.6 / 36.7 | 0 | 0 |
 
 The hsb_snp row was laid out before the snoop acceptance rule was added and
-has not been run again. The hsb_sq run took 120 minutes and 9.9 GB.
+has not been run again. The hsb_sq run took 120 minutes and 9.9 GB. The
+hsb_mshr_alloc run has the least setup slack at the slow corner (26.5 ps),
+on a path from its input ports, whose 500 ps input delay stands in for the
+neighbouring logic.
 
 ### Gate-level tests
 
@@ -319,9 +323,9 @@ unit's RTL in the small build of the top-level testbench, and runs one
 top-level test with four instances on the home node, the TSO and
 final-memory checks on. The bound checkers that look inside the substituted
 unit are left out, and each run prints which. Every unit passes. The rows of
-hsb_snp, hsb_cfg and hsb_l1 are runs of the present RTL; the other rows were run
-before the snoop acceptance rule and the L1 error path, which changed only
-hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg among the units.
+hsb_snp, hsb_cfg, hsb_l1 and hsb_mshr are runs of the present RTL; the other
+rows were run before the snoop acceptance rule and the L1 error path, which
+changed only those four units.
 
 | unit | cells | conversion | test | cycles | result |
 |---|---|---|---|---|---|
@@ -330,7 +334,7 @@ hsb_snp, hsb_mshr, hsb_l1 and hsb_cfg among the units.
 | hsb_snp | 5,754 | not timed | `dr2_park_full` | 13,700 | pass |
 | hsb_grp | 25,201 | 53 s | `random_mixed_2` | 13,016 | pass |
 | hsb_sq | 34,596 | 85 s | `random_mixed_1` | 12,783 | pass |
-| hsb_mshr | 121,142 | 511 s | `fill_no_wb_buffer` | 11,348 | pass |
+| hsb_mshr | 95,117 | not timed | `fill_no_wb_buffer` | 11,432 | pass |
 | hsb_l1 | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
 | hsb_sb | 186,190 | 1,316 s | `abc_pattern` | 10,555 | pass |
 
@@ -390,8 +394,7 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   whole block has not been run with the speed script since. Its timing is
   before placement and without wire load, and only the units laid out in
   the Place and route table have timing after routing.
-- The gate-level test of hsb_mshr ran on the RTL before the snoop acceptance
-  rule and was not run again. The hsb_sb netlist took 22 minutes to convert, close to the
+- The hsb_sb netlist took 22 minutes to convert, close to the
   half-hour mark past which its submodules would have to be substituted
   instead. Verilator simulates two states, so only `make netlist-reset`
   checks unknown values.
