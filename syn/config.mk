@@ -117,14 +117,11 @@ endif
 endif
 
 
-# runs whose every data input reaches a flop through one level of logic: hold
-# repair may insert more buffers than the default cap (syn/hold_repair.tcl)
-HSB_HOLD_RUNS = sb_line
+# hold repair may insert more buffers than the flow's default cap
+# (syn/hold_repair.tcl)
 ifeq ($(HSB_BUILD),pnr)
-ifneq ($(filter $(HSB_PART),$(HSB_HOLD_RUNS)),)
 export PRE_CTS_TCL = $(HSB_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HSB_ROOT)/syn/hold_repair.tcl
-endif
 endif
 
 export PLACE_DENSITY = 0.50
