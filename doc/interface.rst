@@ -75,8 +75,18 @@ Parameters and builds
 
 The physical address is 48 bits and a line is 64 bytes, so a line address is
 42 bits. The largest rank modulus is ``L1_SETS * L1_WAYS`` (1024 and 512).
-``GROUP_LINES`` must be smaller than ``SB_ENTRIES``, or the RTL does not
-elaborate.
+Only the two builds are verified, and the RTL relies on these relations
+between the parameters:
+
+* ``GROUP_LINES`` is smaller than ``SB_ENTRIES``, ``SNOOP_ID_BITS`` is at most
+  8, and ``TXN_ID_BITS`` can hold ``MSHRS+WB_BUFFERS-1``, or the RTL does not
+  elaborate.
+* ``SNOOP_ID_BITS`` can also hold ``MSHRS+WB_BUFFERS-1``, because a
+  write-back's transaction id is sent on ``m_wdat_id``. Nothing checks this.
+* ``SQ_ENTRIES``, ``SB_ENTRIES``, ``L1_SETS``, ``L1_WAYS``, ``MSHRS`` and
+  ``WB_BUFFERS`` are powers of two, ``MSHRS`` is a multiple of
+  ``WB_BUFFERS``, and ``LOAD_PORTS`` and ``COMMIT_WIDTH`` are 1 or 2.
+
 Below, ``W`` stands for ``COMMIT_WIDTH``, ``P`` for ``LOAD_PORTS`` and
 ``Q`` for ``$clog2(SQ_ENTRIES)+1``, the width of an SQ index with its wrap
 bit. A vector port carries lane ``i`` in bits ``[i*n +: n]``.
@@ -84,18 +94,19 @@ bit. A vector port carries lane ``i`` in bits ``[i*n +: n]``.
 Every access is naturally aligned and 1, 2, 4 or 8 bytes long, to cacheable
 coherent memory. Sizes are encoded as log2 of the byte count. Store and load
 data are right-aligned: the value occupies bits ``[8*bytes-1:0]``, the
-upper load data bits are zero, and no sign extension is done.
+upper store data bits are ignored, the upper load data bits are zero, and no
+sign extension is done.
 
 Clock and reset
 ---------------
 
 The block has one clock ``clk`` and one synchronous, active-high reset
-``rst``. Reset clears every control structure in one cycle, including the
-tag valid, state, lock and pin bits, the SQ, the SB, the MSHRs, the write-back
+``rst``. Reset clears every control structure in one cycle, including the tag
+valid, state, lock and pin bits, the SQ, the SB, the MSHRs, the write-back
 buffers and the parking buffer. While ``rst`` is high every ready output
 (``s_alloc_ready``, ``s_load_ready``, ``m_rsp_ready``, ``m_rdat_ready``,
-``m_snp_ready``) is low and every valid output is low. Every port accepts a
-transfer in the first cycle after ``rst`` falls.
+``m_snp_ready``, ``s_apb_pready``) is low and every valid output is low. Every
+port accepts a transfer in the first cycle after ``rst`` falls.
 
 A reset loses the block's dirty lines and its stores that were committed but
 not yet written. Because of that the L2 side must, when it sees the block
@@ -136,7 +147,7 @@ Store-queue allocation
    * - ``s_alloc_kind``
      - 2W
      - in
-     - 0 store, 1 fence, 2 AMO
+     - 0 store, 1 fence, 2 AMO (3 is reserved)
    * - ``s_alloc_amo_op``
      - 4W
      - in
@@ -151,7 +162,8 @@ Store-queue allocation
      - index of the entry that lane 0 would take; lane 1 takes the next one
 
 The core may raise ``s_alloc_valid`` only while ``s_alloc_ready`` is high.
-``s_alloc_index`` advances by the number of entries allocated. An index
+``s_alloc_index`` advances by the number of entries allocated, and a flush
+sets it to ``s_flush_index``. An index
 carries a wrap bit as its most significant bit, so two indices compare in age
 even after the entries between them are reused.
 
@@ -179,6 +191,8 @@ even after the entries between them are reused.
    * - 8
      - maxu
 
+Codes 9 to 15 leave memory unchanged and return the old value.
+
 Execution writes
 ~~~~~~~~~~~~~~~~
 
@@ -190,18 +204,35 @@ cycle.
 
    * - port
      - width
+     - direction
      - meaning
-   * - ``s_sta_valid``, ``s_sta_index``
-     - W, QW
-     - store or AMO address for the entry at the index
-   * - ``s_sta_addr``, ``s_sta_size``
-     - 48W, 2W
-     - byte address and log2 size (AMOs: 2 or 3)
-   * - ``s_std_valid``, ``s_std_index``
-     - W, QW
-     - store data or AMO operand for the entry at the index
+   * - ``s_sta_valid``
+     - W
+     - in
+     - store or AMO address for the entry at ``s_sta_index``
+   * - ``s_sta_index``
+     - QW
+     - in
+     - SQ index of the entry
+   * - ``s_sta_addr``
+     - 48W
+     - in
+     - byte address
+   * - ``s_sta_size``
+     - 2W
+     - in
+     - log2 size (AMOs: 2 or 3)
+   * - ``s_std_valid``
+     - W
+     - in
+     - store data or AMO operand for the entry at ``s_std_index``
+   * - ``s_std_index``
+     - QW
+     - in
+     - SQ index of the entry
    * - ``s_std_data``
      - 64W
+     - in
      - right-aligned data
 
 A fence needs no execution write. Each allocated store or AMO gets exactly
@@ -210,24 +241,63 @@ one address write and one data write before it is committed.
 Commit and flush
 ~~~~~~~~~~~~~~~~
 
-``s_commit_valid`` (W bits, lane 1 only with lane 0) commits the oldest
-uncommitted entries, one per lane. A store is committed when it retires. A
-fence is committed when it retires. An AMO is committed when it is the oldest
-unretired instruction and may perform; the core retires it only after
-``s_amo_resp_valid``. The core commits at most one AMO before its response.
+.. list-table::
+   :header-rows: 1
 
-``s_flush_valid`` with ``s_flush_index`` frees the named entry and every
-younger entry. All of them must be uncommitted. Commits in the same cycle
-apply to older entries and are applied first. An allocation in the same
-cycle as a flush is younger than the flushed entry and is freed with it.
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_commit_valid``
+     - W
+     - in
+     - commits the oldest uncommitted entries, one per lane; lane 1 only with
+       lane 0
+   * - ``s_flush_valid``
+     - 1
+     - in
+     - frees the entry at ``s_flush_index`` and every younger entry
+   * - ``s_flush_index``
+     - Q
+     - in
+     - SQ index of the oldest entry to free
+
+A store or a fence is committed when it retires. An AMO is committed when it
+is the oldest unretired instruction and may perform; the core retires it only
+after ``s_amo_resp_valid``. The core commits at most one AMO before its
+response.
+
+A flush names only uncommitted entries. Commits in the same cycle apply to
+older entries and are applied first. An allocation in the same cycle as a
+flush is younger than the flushed entry and is freed with it.
 
 Fence and AMO completion
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_fence_done``
+     - 1
+     - out
+     - a committed fence has completed
+   * - ``s_amo_resp_valid``
+     - 1
+     - out
+     - a committed AMO has written memory
+   * - ``s_amo_resp_data``
+     - 64
+     - out
+     - the AMO's old memory value, right-aligned
+
 ``s_fence_done`` pulses once per committed fence, in commit order, when every
 store committed before that fence is globally visible. ``s_amo_resp_valid``
-pulses once per committed AMO, with the old memory value, right-aligned, in
-``s_amo_resp_data``. A 32-bit AMO works on the aligned word and computes in
+pulses once per committed AMO, in the cycle in which the AMO's line is
+unlocked. A 32-bit AMO works on the aligned word and computes in
 32 bits; its response is the old 32-bit value, zero-extended.
 
 Load ports
@@ -238,34 +308,69 @@ Load ports
 
    * - port
      - width
+     - direction
      - meaning
-   * - ``s_load_valid``, ``s_load_ready``
-     - P, P
-     - handshake, one load a port a cycle
+   * - ``s_load_valid``
+     - P
+     - in
+     - a load is offered on the port
+   * - ``s_load_ready``
+     - P
+     - out
+     - high in every cycle outside reset
    * - ``s_load_id``
      - P x ``LOAD_ID_BITS``
+     - in
      - the core's tag, returned with the response
-   * - ``s_load_addr``, ``s_load_size``
-     - 48P, 2P
-     - byte address and log2 size
+   * - ``s_load_addr``
+     - 48P
+     - in
+     - byte address
+   * - ``s_load_size``
+     - 2P
+     - in
+     - log2 size
    * - ``s_load_sq_bound``
      - QP
+     - in
      - SQ index of the oldest store-queue entry younger than the load
-   * - ``s_load_resp_valid``, ``s_load_resp_id``
-     - P, P x ``LOAD_ID_BITS``
+   * - ``s_load_resp_valid``
+     - P
+     - out
      - response of a load accepted on this port
+   * - ``s_load_resp_id``
+     - P x ``LOAD_ID_BITS``
+     - out
+     - tag of the load
    * - ``s_load_resp_reason``
      - 3P
+     - out
      - 0 data valid, otherwise a replay reason
    * - ``s_load_resp_data``
      - 64P
-     - right-aligned load data
-   * - ``s_mret_valid``, ``s_mret_id``, ``s_mret_reason``, ``s_mret_data``
-     - 1, ``LOAD_ID_BITS``, 3, 64
-     - response of a load that waited on a miss
+     - out
+     - right-aligned load data, zero with a replay reason
+   * - ``s_mret_valid``
+     - 1
+     - out
+     - response of a load that waited on a miss, one a cycle
+   * - ``s_mret_id``
+     - ``LOAD_ID_BITS``
+     - out
+     - tag of the load
+   * - ``s_mret_reason``
+     - 3
+     - out
+     - 0 data valid or 7 (retry)
+   * - ``s_mret_data``
+     - 64
+     - out
+     - right-aligned load data, zero with reason 7
 
-Every accepted load gets exactly one response, either on its port's response
-lanes or on the miss-return lanes. A response with reason 0 carries the value;
+Every accepted load gets exactly one response. It comes on its port's
+response lanes exactly three cycles after the load was accepted, unless the
+load missed and an MSHR took it, in which case it comes later on the
+miss-return lanes. A response with reason 0 carries the value;
 any other reason asks the core to issue the load again later. Responses have
 no backpressure. The core must not reuse a load tag before its response, and
 a flush does not cancel loads inside the block (the core ignores the responses
@@ -291,14 +396,18 @@ of loads that it has flushed).
      - an AMO older than the load has not written memory yet
    * - 5
      - bank
-     - the load lost its data bank to a higher-priority access
+     - the load lost its tag lookup to a fill, or its data bank to a
+       maintenance access, a bulk write or load port 0
    * - 6
      - no MSHR
      - the load missed and no MSHR could take it
    * - 7
      - retry
-     - the line was invalidated while the load was in flight, or the miss
-       transaction ended without data
+     - a notice for the line was raised while the load was in flight, or the
+       miss transaction ended without data
+
+When several reasons apply, the first of 3, 4, 2, 1, 7, 5 and 6 in that order
+is reported.
 
 Load value rule
 ~~~~~~~~~~~~~~~
@@ -308,8 +417,9 @@ the byte supplies it. The search covers the SQ entries older than the load
 (those between the SQ head and ``s_load_sq_bound``), then the SB entries,
 youngest first. If every byte is covered, the load completes from the stores.
 If no byte is covered, the load reads the L1 or misses. A load replays with
-reason 1 on partial cover, and the block then seals the SB entries that it
-touched so that the replay eventually reads whole data. A committed store is
+reason 1 on partial cover. When SB entries supply some of its bytes, the block
+then seals the open region of the SB, so that the replay eventually reads
+whole data. A committed store is
 visible to this search in the SQ, the SB or the L1 in every cycle.
 
 A load also replays with reason 3 while any store or AMO older than it in the
@@ -320,11 +430,27 @@ of the same hart could still change.
 Load-queue notices
 ~~~~~~~~~~~~~~~~~~
 
-``s_notice_valid`` with ``s_notice_line`` (42 bits) reports, one a cycle and
-without backpressure, the line address of every invalidation of an L1 line
-by a snoop, every eviction, and every fill that returned load data without
-allocating. The load queue uses the notices to squash loads that completed
-early under load-load speculation.
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_notice_valid``
+     - 1
+     - out
+     - a notice, one a cycle, without backpressure
+   * - ``s_notice_line``
+     - 42
+     - out
+     - line address of the notice
+
+A notice is sent for every invalidation of an L1 line by a SnpUnique, a
+SnpUniquePrefetch or the way walk, for every eviction, clean or dirty, and for
+every fill that completes without allocating, with or without waiting loads.
+The load queue uses the notices to squash loads that completed early under
+load-load speculation.
 
 The block guarantees that a load that read the line before a notice either
 has its response delivered before that notice or is replayed with reason 7.
@@ -372,11 +498,144 @@ L2-side channels
 Every channel is a valid/ready handshake: a transfer happens in a cycle where
 both are high, and a raised valid with its payload stays until the transfer.
 
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``m_req_valid``
+     - 1
+     - out
+     - request offered
+   * - ``m_req_ready``
+     - 1
+     - in
+     - request taken
+   * - ``m_req_opcode``
+     - 3
+     - out
+     - request opcode (table below)
+   * - ``m_req_id``
+     - ``TXN_ID_BITS``
+     - out
+     - transaction id
+   * - ``m_req_line``
+     - 42
+     - out
+     - line address
+   * - ``m_rsp_valid``
+     - 1
+     - in
+     - dataless response offered
+   * - ``m_rsp_ready``
+     - 1
+     - out
+     - high in every cycle outside reset
+   * - ``m_rsp_opcode``
+     - 2
+     - in
+     - response opcode (table below)
+   * - ``m_rsp_id``
+     - ``TXN_ID_BITS``
+     - in
+     - transaction id
+   * - ``m_rdat_valid``
+     - 1
+     - in
+     - data grant beat offered
+   * - ``m_rdat_ready``
+     - 1
+     - out
+     - high in every cycle outside reset
+   * - ``m_rdat_id``
+     - ``TXN_ID_BITS``
+     - in
+     - transaction id
+   * - ``m_rdat_state``
+     - 1
+     - in
+     - granted state, 0 S, 1 E
+   * - ``m_rdat_last``
+     - 1
+     - in
+     - second beat of the line
+   * - ``m_rdat_data``
+     - 256
+     - in
+     - beat data
+   * - ``m_snp_valid``
+     - 1
+     - in
+     - snoop offered
+   * - ``m_snp_ready``
+     - 1
+     - out
+     - snoop taken (acceptance rule below)
+   * - ``m_snp_opcode``
+     - 2
+     - in
+     - snoop opcode (table below)
+   * - ``m_snp_id``
+     - ``SNOOP_ID_BITS``
+     - in
+     - snoop id
+   * - ``m_snp_line``
+     - 42
+     - in
+     - line address
+   * - ``m_srsp_valid``
+     - 1
+     - out
+     - snoop response or CompAck offered
+   * - ``m_srsp_ready``
+     - 1
+     - in
+     - response taken
+   * - ``m_srsp_opcode``
+     - 2
+     - out
+     - response opcode (table below)
+   * - ``m_srsp_id``
+     - ``SNOOP_ID_BITS``
+     - out
+     - snoop id, or transaction id for a CompAck
+   * - ``m_srsp_state``
+     - 1
+     - out
+     - final state, 0 I, 1 S; 0 for a CompAck
+   * - ``m_wdat_valid``
+     - 1
+     - out
+     - outbound data beat offered
+   * - ``m_wdat_ready``
+     - 1
+     - in
+     - beat taken
+   * - ``m_wdat_kind``
+     - 1
+     - out
+     - 0 snoop data, 1 write-back data
+   * - ``m_wdat_id``
+     - ``SNOOP_ID_BITS``
+     - out
+     - snoop id, or transaction id of the write-back
+   * - ``m_wdat_cancel``
+     - 1
+     - out
+     - write-back data already given to a snoop
+   * - ``m_wdat_last``
+     - 1
+     - out
+     - second beat of the line
+   * - ``m_wdat_data``
+     - 256
+     - out
+     - beat data
+
 Request channel (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``m_req_valid``, ``m_req_ready``, ``m_req_opcode`` (3), ``m_req_id``
-(``TXN_ID_BITS``), ``m_req_line`` (42).
 
 .. list-table::
    :header-rows: 1
@@ -403,38 +662,53 @@ Request channel (block to L2)
 A transaction id names one MSHR (ids 0 to ``MSHRS-1``) or one write-back
 buffer (ids ``MSHRS`` to ``MSHRS+WB_BUFFERS-1``), and is not reused before the
 transaction ends. The block has at most one transaction outstanding per line,
-a write-back included.
+a write-back included. Ordered ReadUnique and Upgrade requests always use id
+``MSHRS-1``, and the victim of their fill id ``MSHRS+WB_BUFFERS-1``. A
+ReadUniquePrefetch is sent only if more than a quarter of the other MSHRs stay
+free after it (at least 4 in the large build and 2 in the small).
 
 Dataless responses (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``m_rsp_valid``, ``m_rsp_ready``, ``m_rsp_opcode`` (2), ``m_rsp_id``.
-Opcode 0 is the dataless grant of an Upgrade (the line becomes E), 1 is the
-Nack of a ReadUniquePrefetch, and 2 is the go-ahead of a WriteBack.
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - message
+     - answers
+   * - 0
+     - dataless grant, the line becomes E
+     - Upgrade
+   * - 1
+     - Nack
+     - ReadUniquePrefetch
+   * - 2
+     - go-ahead
+     - WriteBack
+
+Opcode 3 is a protocol error (see `Errors`_).
 
 Inbound data (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``m_rdat_valid``, ``m_rdat_ready``, ``m_rdat_id``, ``m_rdat_state`` (0 S,
-1 E), ``m_rdat_last``, ``m_rdat_data`` (256). A data grant is two beats,
+A data grant is two beats,
 bytes 0 to 31 first, the second with ``m_rdat_last`` high. Both beats carry
 the same id and state. Grants are always clean.
 
 Snoops (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~
 
-``m_snp_valid``, ``m_snp_ready``, ``m_snp_opcode`` (2), ``m_snp_id``
-(``SNOOP_ID_BITS``), ``m_snp_line``. Opcode 0 is SnpShared (keep at most S),
-1 is SnpUnique (invalidate) and 2 is SnpUniquePrefetch (invalidate unless
-locked).
+Opcode 0 is SnpShared (keep at most S), 1 is SnpUnique (invalidate) and 2 is
+SnpUniquePrefetch (invalidate unless locked). Opcode 3 is reserved and is
+handled as SnpUnique.
 
 The block accepts snoops by one fixed rule in every cycle, whatever else it
 is doing. It holds ``m_snp_ready`` low:
 
 * after three snoops were accepted in the previous three cycles, so at most
   three are accepted in any four consecutive cycles;
-* while its snoop input queue is full, or its outbound data queue holds more
-  beats than its threshold;
+* while its snoop input queue holds four snoops, or its outbound data queue
+  holds more than eight beats;
 * while a snoop that was parked on a locked line waits to be replayed after
   the unlock, so replays always go ahead of new snoops and the parking buffer
   empties under any snoop traffic;
@@ -447,16 +721,15 @@ is doing. It holds ``m_snp_ready`` low:
 
 Otherwise ``m_snp_ready`` is high. It never depends on an input port in the
 same cycle. With the outbound channels ready and snoops that owe no data, three
-snoops are accepted in every four cycles. After an unlock that releases every
+snoops are accepted in every four cycles, or one in every four while a
+write-back is in flight (from the choice of its victim to its last data beat).
+After an unlock that releases every
 slot of the parking buffer, each parked snoop owing data, a new snoop waits at
 the port for at most 62 cycles in the large build and 30 in the small one with
 the outbound channels ready (29 and 15 when no write-back is in flight).
 
 Snoop responses and completion acknowledgements (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``m_srsp_valid``, ``m_srsp_ready``, ``m_srsp_opcode`` (2), ``m_srsp_id``
-(``SNOOP_ID_BITS``), ``m_srsp_state`` (0 I, 1 S).
 
 .. list-table::
    :header-rows: 1
@@ -484,15 +757,14 @@ high in every cycle outside reset, and each MSHR keeps its own CompAck until it
 is sent, so up to ``MSHRS`` CompAcks can wait while ``m_srsp_ready`` is low.
 A CompAck that was offered and refused stays ahead of later responses, and a
 waiting CompAck may otherwise pass queued responses at most once in 16
-cycles, counting only cycles in which ``m_srsp`` refuses no transfer.
+cycles, counting only cycles in which ``m_srsp`` refuses no transfer or no
+snoop waits for its answer.
 
 Outbound data (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``m_wdat_valid``, ``m_wdat_ready``, ``m_wdat_kind`` (0 snoop data, 1
-write-back data), ``m_wdat_id`` (snoop id or transaction id),
-``m_wdat_cancel``, ``m_wdat_last``, ``m_wdat_data`` (256). Every transfer is
-two beats, bytes 0 to 31 first. Write-back data is sent only after the
+Every transfer is two beats, bytes 0 to 31 first, the second with
+``m_wdat_last`` high. Write-back data is sent only after the
 go-ahead. ``m_wdat_cancel`` is high on both beats of a write-back whose data
 was already given to a snoop; the L2 side then discards them.
 
@@ -644,15 +916,62 @@ Races on one line
 Registers
 ---------
 
-The registers are 32 bits wide on an AMBA APB4 slave (``s_apb_psel``,
-``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr`` (12), ``s_apb_pwdata``,
-``s_apb_pstrb``, ``s_apb_pprot``, ``s_apb_pready``, ``s_apb_prdata``,
-``s_apb_pslverr``). Every access completes in its first access cycle
-(``s_apb_pready`` high). ``s_apb_pstrb`` and ``s_apb_pprot`` are ignored and
-every write writes the whole register. An access to an unmapped address, a
-write to a read-only register and a write that the table refuses complete with
-``s_apb_pslverr`` high and change nothing. A read of an unmapped address
-returns zero.
+The registers are 32 bits wide on an AMBA APB4 slave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_apb_psel``
+     - 1
+     - in
+     - select
+   * - ``s_apb_penable``
+     - 1
+     - in
+     - access phase
+   * - ``s_apb_pwrite``
+     - 1
+     - in
+     - write
+   * - ``s_apb_paddr``
+     - 12
+     - in
+     - byte offset, decoded in full
+   * - ``s_apb_pwdata``
+     - 32
+     - in
+     - write data
+   * - ``s_apb_pstrb``
+     - 4
+     - in
+     - ignored, every write writes the whole register
+   * - ``s_apb_pprot``
+     - 3
+     - in
+     - ignored
+   * - ``s_apb_pready``
+     - 1
+     - out
+     - high in the first access cycle, low while ``rst`` is high
+   * - ``s_apb_prdata``
+     - 32
+     - out
+     - read data, zero outside a read access
+   * - ``s_apb_pslverr``
+     - 1
+     - out
+     - access refused
+
+Every access completes in its first access cycle. While ``rst`` is high
+``s_apb_pready`` is low, so an access started then completes in the first
+cycle after reset. An access to an unmapped address (any offset not in the
+table below, unaligned ones included), a write to a read-only register and a
+write that the table refuses complete with ``s_apb_pslverr`` high and change
+nothing. A read of an unmapped address returns zero.
 
 .. list-table::
    :header-rows: 1
@@ -670,7 +989,7 @@ returns zero.
    * - 0x004
      - BUILD
      - RO
-     - build
+     - 0x4487A146 large, 0x33865105 small
      - [5:0] log2 SQ entries, [11:6] log2 SB entries, [13:12] load ports,
        [15:14] commit width, [19:16] log2 sets, [23:20] ways, [27:24] log2
        MSHRs, [31:28] log2 group lines
@@ -689,9 +1008,10 @@ returns zero.
    * - 0x010
      - WATERMARK
      - RW
-     - 3/4 of ``SB_ENTRIES``
-     - SB occupancy at which the open region is sealed, once as the
-       occupancy reaches it; 0 and values above ``SB_ENTRIES`` are refused
+     - 24 large, 12 small (3/4 of ``SB_ENTRIES``)
+     - [log2(``SB_ENTRIES``):0] SB occupancy at which the open region is
+       sealed, once as the occupancy reaches it; 0 and values above
+       ``SB_ENTRIES`` are refused
    * - 0x014
      - WAY_ENABLE
      - RW
@@ -700,22 +1020,22 @@ returns zero.
    * - 0x018
      - RANK_CAP
      - RW
-     - log2 of sets x ways
+     - 10 large, 9 small (log2 of sets x ways)
      - [3:0] log2 of the firmware cap on the rank modulus; a write starts a
        change
    * - 0x01C
      - CONTROL
-     - WO
+     - WO, reads 0
      - 0
-     - [0] COMMIT: write 1 to end narrow mode; refused while a change is busy
-       and until RANK_CAP has been written since reset
+     - [0] COMMIT: write 1 to end narrow mode and seal the open region; refused
+       while a change is busy and until RANK_CAP has been written since reset
    * - 0x020
      - STATUS
      - RO, [3] W1C
      - 0xA04 large, 0x904 small
      - [0] change busy, [1] change done, [2] narrow mode, [3] sticky L2
-       protocol error, [4] drained, [5] walked, [11:8] log2 of the effective
-       rank modulus M
+       protocol error (see `Errors`_), [4] drained, [5] walked, [11:8] log2
+       of the effective rank modulus M
    * - 0x024
      - EPOCH
      - RO
@@ -725,7 +1045,7 @@ returns zero.
      - CNT_COMMIT
      - RO
      - 0
-     - stores committed
+     - stores committed, fences and AMOs not counted
    * - 0x044
      - CNT_MERGE
      - RO
@@ -745,7 +1065,8 @@ returns zero.
      - CNT_LOCK
      - RO
      - 0
-     - locks taken
+     - locks taken, by lock operations and by ordered fills that install
+       their line locked
    * - 0x054
      - CNT_PARK
      - RO
@@ -757,11 +1078,11 @@ returns zero.
      - 0
      - snoops answered with SnpNack
 
-Bits outside the listed fields are ignored on write and read as zero;
-WATERMARK holds the whole register value. While ``rst`` is high
-``s_apb_pready`` is low, so an access started then completes in the first
-cycle after reset. The counters are 32 bits and wrap. STATUS is read-only except bit 3, which a
-write of 1 clears; a write to STATUS is not refused.
+Bits outside the listed fields are ignored on write and read as zero, except
+that a WATERMARK write is checked as a whole 32-bit value. The counters are 32
+bits and wrap. STATUS is read-only except bit 3, which a write of 1 clears,
+and a write to STATUS is never refused. An error in the same cycle as the
+clearing write leaves bit 3 set.
 
 The effective rank modulus M is ``L1_SETS`` times the largest power of two not
 above the number of enabled ways, capped by ``2**RANK_CAP``. A write to MODE
@@ -820,9 +1141,10 @@ change starts. The change then goes through these steps:
    used from this point on. Every change waits for this drain, including one
    that keeps M and disables no way, so SB entries never carry more than two
    epochs.
-5. The walk passes over a line that is locked, pinned, or a line of the head
-   or next group of the sequencer, and visits its set again once the old
-   epoch has drained. When drained and walked are both set and every revisit
+5. The walk passes over a set whose line in the way is locked or pinned, and,
+   until the old epoch has drained, a set that holds a line of the head or
+   next group of the sequencer. It visits such a set again once the old epoch
+   has drained. When drained and walked are both set and every revisit
    has been made, busy clears and STATUS bit 1 (done) is set. Dirty data that
    the walk moved into write-back buffers may still be on its way to the L2.
 
@@ -900,10 +1222,10 @@ most ``WB_BUFFERS - 3`` of the ordinary write-back buffers (five with eight
 buffers), so that at least two ordinary buffers stay with fills and fills for
 the draining groups can still evict dirty lines. The walk takes no buffer once
 no dirty line remains in the way, nor while the only dirty lines left are
-those that it passed over and will visit after the drain. The last buffer stays with
-the ordered request. A fill that finds no free buffer for a dirty victim takes
-a clean or invalid way or completes without allocating. A walk step enters the
-maintenance pipeline only with its write-back buffer reserved.
+those that it passed over and will visit after the drain. The last buffer
+stays with the ordered request. A fill that finds no free buffer for a dirty
+victim takes a clean or invalid way or completes without allocating. A walk
+step enters the maintenance pipeline only with its write-back buffer reserved.
 
 The figure holds when the L2 side gives the go-ahead of every WriteBack within
 40 cycles of accepting its request, except while the home node holds the line
@@ -958,11 +1280,27 @@ its reset M while the other harts use another.
 Errors
 ------
 
-Protocol errors from the L2 side (a response or data beat with an id that
-has no transaction waiting for it, an unexpected response opcode for the
-transaction, and a second snoop to a line whose snoop is parked) set STATUS
-bit 3 and are dropped. Violations of the core-side contract are caught only by
-the assertions of the testbench.
+The protocol errors of the L2 side below set STATUS bit 3, and the offending
+transfer is dropped. A dropped snoop gets no response. Violations of the
+core-side contract are caught only by the assertions of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - error
+   * - ``m_rsp``
+     - the id names neither an MSHR waiting for a grant nor a write-back
+       buffer waiting for its go-ahead; the opcode does not answer the
+       request (0 answers only an Upgrade, 1 only a ReadUniquePrefetch, 2 only
+       a WriteBack); opcode 3; a dataless response for an id whose data grant
+       has started or has a beat in the same cycle
+   * - ``m_rdat``
+     - the id names no MSHR waiting for a grant; ``m_rdat_last`` is high on
+       the first beat of a grant or low on the second
+   * - ``m_snp``
+     - a snoop to a line that has a snoop parked or waiting to replay; a
+       snoop that would park while every parking slot is busy
 
 A data grant never finds its line dirty or locked, because no line is locked
 or written while the block has a request for data open on it. Should one do
