@@ -55,15 +55,16 @@ rollback or a central arbiter.
   that cannot be taken is refused, and the end of every prefetch is reported
   to the sequencer. A victim's WriteBack waits until every transaction open
   on its line has closed.
-- Snoops accepted by one fixed rule: at most three in any four cycles, and
-  only while the new snoop's response and two data beats fit within 12
-  counted cycles behind the responses and beats already owed, every
-  unanswered snoop counted as owing data. Snoops are parked when they hit a
-  locked line (one slot per line of a group), Nacked when a prefetch snoop
-  hits one, replayed after the unlock ahead of new snoops, and answered from
-  write-back buffers. At most one write-back line passes a queued snoop line
-  on the outbound data channel, and grants never wait on the response
-  channel. Invalidation notices go to the load queue.
+- Snoops accepted by one fixed rule: at most three in any four cycles, none
+  while a parked snoop waits to replay, and only while the new snoop's
+  response and two data beats fit within 12 counted cycles behind the
+  responses and beats already owed, every unanswered snoop counted as owing
+  data. Snoops are parked when they hit a locked line (one slot per line of a
+  group), Nacked when a prefetch snoop hits one, replayed after the unlock
+  ahead of new snoops, and answered from write-back buffers. At most one
+  write-back line passes a queued snoop line on the outbound data channel, and
+  grants never wait on the response channel. Invalidation notices go to the
+  load queue.
 - Two load ports with byte-granular forwarding from the SQ and the SB and
   replay on partial cover, missing store data, unknown older store address,
   older AMO, bank conflict, missing MSHR and invalidation in flight.
@@ -75,11 +76,12 @@ rollback or a central arbiter.
   and starts the walk of the disabled way in the next cycle, beside the drain
   of the old-epoch groups under their own modulus. The walk writes back dirty
   lines with up to five write-backs in flight, invalidates clean ones, sends
-  notices, passes over locked, pinned and head- or next-group lines and
-  visits them again after the drain. Every change waits for its drain, and
-  STATUS reports the drain, the walk and done; firmware then commits, which
-  is refused until RANK_CAP has been written since reset. New-epoch lock
-  phases wait for done, and snoops are accepted by the same rule throughout.
+  notices, passes over locked and pinned lines and, until the drain, the sets
+  of head- and next-group lines, and visits them again after the drain. Every
+  change waits for its drain, and STATUS reports the drain, the walk and done;
+  firmware then commits, which is refused until RANK_CAP has been written
+  since reset. New-epoch lock phases wait for done, and snoops are accepted by
+  the same rule throughout.
 
 ## Layout
 
