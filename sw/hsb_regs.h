@@ -75,7 +75,7 @@
 #define HSB_CONTROL_COMMIT 0x00000001u
 #define HSB_CONTROL_RESET  0x00000000u
 
-/* status */
+/* status, write 1 to the error bit to clear it, other bits are read-only */
 #define HSB_STATUS_BUSY        0x00000001u
 #define HSB_STATUS_DONE        0x00000002u
 #define HSB_STATUS_NARROW      0x00000004u
