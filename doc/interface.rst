@@ -163,9 +163,9 @@ Store-queue allocation
 
 The core may raise ``s_alloc_valid`` only while ``s_alloc_ready`` is high.
 ``s_alloc_index`` advances by the number of entries allocated, and a flush
-sets it to ``s_flush_index``. An index
-carries a wrap bit as its most significant bit, so two indices compare in age
-even after the entries between them are reused.
+sets it to ``s_flush_index``. An index carries a wrap bit as its most
+significant bit, so two indices compare in age even after the entries between
+them are reused.
 
 .. list-table:: AMO operations
    :header-rows: 1
@@ -297,8 +297,8 @@ Fence and AMO completion
 ``s_fence_done`` pulses once per committed fence, in commit order, when every
 store committed before that fence is globally visible. ``s_amo_resp_valid``
 pulses once per committed AMO, in the cycle in which the AMO's line is
-unlocked. A 32-bit AMO works on the aligned word and computes in
-32 bits; its response is the old 32-bit value, zero-extended.
+unlocked. A 32-bit AMO works on the aligned word and computes in 32 bits; its
+response is the old 32-bit value, zero-extended.
 
 Load ports
 ~~~~~~~~~~
@@ -367,14 +367,13 @@ Load ports
      - out
      - right-aligned load data, zero with reason 7
 
-Every accepted load gets exactly one response. It comes on its port's
-response lanes exactly three cycles after the load was accepted, unless the
-load missed and an MSHR took it, in which case it comes later on the
-miss-return lanes. A response with reason 0 carries the value;
-any other reason asks the core to issue the load again later. Responses have
-no backpressure. The core must not reuse a load tag before its response, and
-a flush does not cancel loads inside the block (the core ignores the responses
-of loads that it has flushed).
+Every accepted load gets exactly one response. It comes on its port's response
+lanes exactly three cycles after the load was accepted, unless the load missed
+and an MSHR took it, in which case it comes later on the miss-return lanes. A
+response with reason 0 carries the value; any other reason asks the core to
+issue the load again later. Responses have no backpressure. The core must not
+reuse a load tag before its response, and a flush does not cancel loads inside
+the block (the core ignores the responses of loads that it has flushed).
 
 .. list-table:: Load replay reasons
    :header-rows: 1
@@ -419,8 +418,8 @@ youngest first. If every byte is covered, the load completes from the stores.
 If no byte is covered, the load reads the L1 or misses. A load replays with
 reason 1 on partial cover. When SB entries supply some of its bytes, the block
 then seals the open region of the SB, so that the replay eventually reads
-whole data. A committed store is
-visible to this search in the SQ, the SB or the L1 in every cycle.
+whole data. A committed store is visible to this search in the SQ, the SB or
+the L1 in every cycle.
 
 A load also replays with reason 3 while any store or AMO older than it in the
 SQ has no address, and with reason 4 while any AMO older than it has not
@@ -691,9 +690,9 @@ Opcode 3 is a protocol error (see `Errors`_).
 Inbound data (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A data grant is two beats,
-bytes 0 to 31 first, the second with ``m_rdat_last`` high. Both beats carry
-the same id and state. Grants are always clean.
+A data grant is two beats, bytes 0 to 31 first, the second with
+``m_rdat_last`` high. Both beats carry the same id and state. Grants are
+always clean.
 
 Snoops (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~
@@ -720,13 +719,13 @@ is doing. It holds ``m_snp_ready`` low:
   may pass a queued snoop line.
 
 Otherwise ``m_snp_ready`` is high. It never depends on an input port in the
-same cycle. With the outbound channels ready and snoops that owe no data, three
-snoops are accepted in every four cycles, or one in every four while a
+same cycle. With the outbound channels ready and snoops that owe no data,
+three snoops are accepted in every four cycles, or one in every four while a
 write-back is in flight (from the choice of its victim to its last data beat).
-After an unlock that releases every
-slot of the parking buffer, each parked snoop owing data, a new snoop waits at
-the port for at most 62 cycles in the large build and 30 in the small one with
-the outbound channels ready (29 and 15 when no write-back is in flight).
+After an unlock that releases every slot of the parking buffer, each parked
+snoop owing data, a new snoop waits at the port for at most 62 cycles in the
+large build and 30 in the small one with the outbound channels ready (29 and
+15 when no write-back is in flight).
 
 Snoop responses and completion acknowledgements (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
