@@ -10,8 +10,10 @@ reviewed in the same way and added DR15 to DR19. A review of the landed
 design found that snoop answers ran late while the L2 side held the outbound
 channels (DR20), and a review of the revised snoop rules added DR21 to DR25. Each row gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
-test or run that covers it. Test names are those of the testbench (see the
-verification chapter); a row whose cover is not yet in the suite says so.
+test or run that covers it. Test names are those of the top-level testbench
+(``hsb_tb --list``) unless a unit testbench is named. Proofs are tasks of
+``make formal`` and model runs are configurations of ``make model``. A row
+whose covering test is a known failure says so.
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +34,9 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - The joined group starts at the first entry of the merged entry's
        tentative group, and the rank and line-count check covers that entry
        through the tail.
-     - hsb_sb unit test ``dr1_rank_conflict``; rank invariant in the SB and
-       sequencer checkers; top-level ``dr1_rank_tie``
+     - hsb_sb unit test ``dr1_rank_conflict``; assertions ``a_group_rank``
+       in the SB checker and ``a_group_ranks`` in the sequencer checker;
+       proof ``sb-rank``; top-level ``dr1_rank_tie``
    * - DR2
      - A group holds every lock with a snoop parked on each line. After the
        unlock the next group wins the pipeline before the replays, locks a
@@ -100,9 +103,9 @@ verification chapter); a row whose cover is not yet in the suite says so.
        outbound-queue threshold); no operation waits inside the pipeline.
      - top-level ``dr9_snoop_rate`` at the highest accepted snoop rate;
        answer-time check of the snoop answer checker on every run;
-       ``dr9_walk_snoops`` during walks; the pipeline model finds the
-       deadlock when a walk step may wait inside the pipeline and none with
-       the reservation rule
+       ``dr9_walk_snoops`` during walks; model run ``maint_walk_old`` fails
+       its liveness property when a walk step may wait inside the pipeline,
+       and ``maint_walk`` passes with the reservation rule
    * - DR10
      - Harts share many lines; each lock phase misses line after line on the
        one reserved MSHR and the drain takes too long.
@@ -111,7 +114,10 @@ verification chapter); a row whose cover is not yet in the suite says so.
        lines again on ordinary MSHRs; the reserved MSHR has its own
        write-back buffer.
      - ``reconfig_time_1`` to ``_3`` with harts that share lines (worst
-       change time is the test's figure)
+       change time is the test's figure). Under stress traffic the drain
+       still runs past 2,000 cycles with 15 to 20 ordered requests
+       (``stress_reconfig_1``, ``stress_reconfig_2`` and ``stress_reset_3``
+       in the large build, known failures)
    * - DR11
      - Stores that each touch a different line need one lock and one write
        apiece, so the drain runs at about one line a cycle.
@@ -132,7 +138,8 @@ verification chapter); a row whose cover is not yet in the suite says so.
        four-line stream too early and misses the write target.
      - target missed
      - Reset values of 64 cycles and three quarters of the SB.
-     - hsb_sb unit test ``four_line_stream``; top-level write-count test
+     - hsb_sb unit test ``four_line_stream``; top-level
+       ``write_count_groups``, which runs at the reset values
    * - DR14
      - The small build's banks match no macro, and both builds exceed one
        layout run.
@@ -199,7 +206,9 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - The budget is stated per change with the walk's share of slots and
        beats, and the 2,000-cycle limit applies to each change.
      - top-level ``dr18_dr19_change_time_1`` and ``_2``, with the limit on
-       each change and its drain, walk and revisit cycles
+       each change and its drain, walk and revisit cycles. The stress tests
+       ``stress_reconfig_1``, ``stress_reconfig_2`` and ``stress_reset_3``
+       still exceed the limit in the large build, and are known failures
    * - DR20
      - The L2 side holds ``m_srsp_ready`` low during full snoop traffic.
        Up to eight responses queue in order and the last leaves 20 to 46
@@ -215,8 +224,8 @@ verification chapter); a row whose cover is not yet in the suite says so.
        owed on each channel, and at most one write-back line passes a queued
        snoop line.
      - answer checker on every top-level test of both builds; top-level
-       ``stall_both_stretches``, ``snoop_behind_writeback``; the nine tests
-       that were known failures for their answer figure now pass it
+       ``stall_both_stretches``, ``snoop_behind_writeback``; no test is a
+       known failure for its answer figure
    * - DR21
      - Dirty snoops accepted at cycles 0, 1, 2, 4, 5, 6, 8, 9 and 10, six
        cycles from acceptance to data, one beat a cycle. Counting only work
@@ -278,8 +287,9 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - deadlock
      - The firmware cap is at most the filter's number of sets, so a group
        holds at most one line per filter set.
-     - protocol model: with the cap at filter sets x ways it finds the
-       deadlock, with the cap rule it finds none; top-level ``filter_set_cap``
+     - model run ``protocol_cap`` finds the deadlock with the cap at filter
+       sets x ways, and ``protocol`` finds none with the cap rule; top-level
+       ``filter_set_cap``, ``filter_set_cap_2`` and ``filter_set_cap_3``
    * - R2
      - Each hart's locked fill evicts a dirty line into its reserved
        write-back buffer, then each requests the other's victim line; both
@@ -289,8 +299,7 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - The reserved MSHR sends an ordered request only while the reserved
        write-back buffer is free and keeps it for the fill until it
        installs.
-     - top-level ``wb_reserved_cross``; the protocol model run with the rule
-       turned off did not reach the deadlock within its time budget
+     - top-level ``wb_reserved_cross``
    * - R3
      - A load reads a line's tag, a snoop invalidates the line and its notice
        goes out, then the load returns the old value after the notice and
@@ -299,8 +308,8 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - Every load to a line whose notice is raised while the load is between
        its tag read and its response is replayed; a non-allocating fill sends
        its load data before its notice.
-     - top-level ``snoop_during_load``; notice assertion in the load
-       checker
+     - top-level ``snoop_during_load``; notice check in the load pipeline
+       checker (``hsb_fwd_checker``)
    * - R4
      - A load younger than an AMO to the same address reads the L1 before the
        AMO performs and keeps the old value.
@@ -312,9 +321,9 @@ verification chapter); a row whose cover is not yet in the suite says so.
        dirty and a long go-ahead latency it cannot finish within the change
        budget.
      - target missed
-     - While a walk runs it has first claim on every ordinary write-back
-       buffer, and the specification bounds the go-ahead latency at 40
-       cycles.
+     - The walk takes several write-back buffers, one at a time, from the
+       lowest ``WB_BUFFERS - 3`` (the share that DR18 set), and the
+       specification bounds the go-ahead latency at 40 cycles.
      - ``reconfig_time_1`` to ``_3``
    * - R6
      - A load executes while an older store has no address, reads the L1 and
@@ -333,22 +342,22 @@ verification chapter); a row whose cover is not yet in the suite says so.
        buffer it takes a clean or invalid way, or completes without
        allocating.
      - top-level ``fill_no_wb_buffer`` (hangs on the old rule, passes on the
-       new one); message model dirty-start run (deadlock with the old rule,
-       none with the new one)
+       new one); model run ``protocol_dirty_old`` finds the deadlock with the
+       old rule, and ``protocol_dirty`` none with the new one
    * - R8
      - A grant finds its line already present: a prefetch left for a line
        that a load fill installed after the probe, and the group then locked
        and wrote the line. Writing the grant data in place loses the group's
        bytes.
      - data corruption
-     - A dirty or locked copy is kept and the grant data dropped; a clean
-       copy takes the grant data and state in place. No second way is used.
-     - top-level ``fill_line_present``; assertion in the L1 checker; message
-       model race run. The case was later shown not to arise: no line is
-       locked or written while a request for data is open on it (proof of
-       one transaction per line, ``make formal`` task ``mshr``), so a grant
-       onto a dirty or locked line is now a protocol error (proof
-       ``l1_keep``, top-level ``stray_grant_held_lines``)
+     - A clean copy takes the grant data and state in place, and no second
+       way is used. A dirty or locked copy is kept, the grant data is
+       dropped and the protocol error (STATUS bit 3) is raised, because no
+       line is locked or written while a request for data is open on it.
+     - top-level ``fill_line_present``; assertions ``a_grant_not_kept`` and
+       ``a_keep_error`` in the L1 checker; model run ``protocol_race``; proof
+       ``mshr`` (one transaction per line) and proof ``l1_keep``; top-level
+       ``stray_grant_held_lines``
    * - R9
      - A lock fails on a line held in S, and the ordered Upgrade waits while
        another transaction of the block on the line is outstanding. A snoop
@@ -386,4 +395,6 @@ verification chapter); a row whose cover is not yet in the suite says so.
        close before it sends WriteBack.
      - top-level ``stress_reconfig_1``, ``_3`` and ``stress_reset_1``
        (small build), ``stress_reconfig_3`` and ``stress_reset_3`` (large
-       build) failed without it
+       build) failed without it. ``stress_reconfig_1`` and ``stress_reset_3``
+       are known failures for their change time in the large build, not for
+       this case

@@ -1,14 +1,16 @@
 Haifa-SB microarchitecture
 ==========================
 
-This document describes the units inside ``hsb_top`` and the signals between
-them. Port behaviour is specified in the interface specification; here the
-subject is how the units share the work. Signal names are those of
-``rtl/hsb_top.v``. A signal ``a_b_x`` runs from unit ``a`` to unit ``b``.
-Vector lanes are packed as ``[i*n +: n]``. All outputs named ``*_res_*``,
-``*_data`` of a read, and ``*_grant`` follow the timing given in their
-section; everything else is a plain valid/ready handshake or a one-cycle
-pulse.
+``hsb_top`` is built from eight units that share one clock and one
+synchronous reset. The store queue hands committed stores in order to the
+store buffer, the store buffer forms atomic write groups, the group sequencer
+locks, writes and unlocks each group in the L1, and the MSHRs and the snoop
+unit carry the L2 channels. Port behaviour is specified in the interface
+specification. Signal names are those of ``rtl/hsb_top.v``, and a signal
+``a_b_x`` runs from unit ``a`` to unit ``b``. Vector lanes are packed as
+``[i*n +: n]``. Outputs named ``*_res_*``, ``*_data`` of a read and
+``*_grant`` follow the timing given in their section. Every other signal
+between units is a valid/ready handshake or a one-cycle pulse.
 
 Units
 -----
@@ -55,6 +57,211 @@ Units
      - one single-port RAM
      - wrapper in front of every SRAM; behavioural model for simulation
 
+Module files
+------------
+
+Every module of ``rtl/hsb.f`` is placed in the table below. The include files
+``hsb_defs.vh`` (widths, opcodes, register offsets), ``hsb_byte_mask.vh`` and
+``hsb_sb_youngest.vh`` hold shared constants and functions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instantiated in
+     - contents
+   * - ``hsb_top``
+     - none (top level)
+     - the eight units, and the reset gating of the port valids and readies
+   * - ``hsb_cfg``
+     - ``hsb_top``
+     - APB registers, change sequence, event counters
+   * - ``hsb_sq``
+     - ``hsb_top``
+     - SQ entries, transfer to the SB, SQ half of the forwarding search
+   * - ``hsb_sb``
+     - ``hsb_top``
+     - SB entry control, coalescing, sealing, head item
+   * - ``hsb_sb_search``
+     - ``hsb_sb``
+     - line and rank match of the two offered stores, and one
+       ``hsb_sb_forward`` per load port
+   * - ``hsb_sb_forward``
+     - ``hsb_sb_search``
+     - SB half of the forwarding search of one load port
+   * - ``hsb_sb_line``
+     - ``hsb_sb``, one per entry
+     - the 512 data bits of one entry, with the store and merge writes
+   * - ``hsb_sb_read``
+     - ``hsb_sb``, one per bulk port
+     - 512-bit read multiplexer for the bulk write
+   * - ``hsb_grp``
+     - ``hsb_top``
+     - group sequencer
+   * - ``hsb_grp_amo``
+     - ``hsb_grp``
+     - AMO arithmetic on the old doubleword
+   * - ``hsb_fwd``
+     - ``hsb_top``
+     - load pipeline
+   * - ``hsb_l1``
+     - ``hsb_top``
+     - the L1 submodules below, with no logic of its own
+   * - ``hsb_l1_pipe``
+     - ``hsb_l1``
+     - maintenance pipeline
+   * - ``hsb_l1_tags``
+     - ``hsb_l1``
+     - tag copies (``LOAD_PORTS`` + 1 instances of ``hsb_ram_sp``) and the tag
+       compare of the load ports
+   * - ``hsb_l1_state``
+     - ``hsb_l1``
+     - state, lock and pin flops, the state update of bulk writes, the unlock
+   * - ``hsb_l1_repl``
+     - ``hsb_l1``
+     - tree pseudo-LRU and victim choice
+   * - ``hsb_l1_guard``
+     - ``hsb_l1``
+     - ways that hold a head-group line, for prefetch fills
+   * - ``hsb_l1_walk``
+     - ``hsb_l1``
+     - way walk
+   * - ``hsb_l1_data``
+     - ``hsb_l1``
+     - eight data banks (``hsb_ram_sp``) and their arbitration
+   * - ``hsb_mshr``
+     - ``hsb_top``
+     - request channel, responses and inbound data, fill issue, CompAck
+       selection
+   * - ``hsb_mshr_alloc``
+     - ``hsb_mshr``
+     - allocation and joins of load misses, acceptance of prefetches and of
+       the ordered request
+   * - ``hsb_mshr_entries``
+     - ``hsb_mshr``
+     - MSHR states, waiting loads and line data
+   * - ``hsb_mshr_ret``
+     - ``hsb_mshr``
+     - miss returns on ``s_mret_*``
+   * - ``hsb_mshr_wb``
+     - ``hsb_mshr``
+     - write-back buffers
+   * - ``hsb_mshr_obq``
+     - ``hsb_mshr``
+     - outbound data queue and the ``m_wdat`` output stage
+   * - ``hsb_mshr_arb``
+     - ``hsb_mshr`` (three), ``hsb_mshr_ret``, ``hsb_mshr_wb``
+     - round-robin arbiter
+   * - ``hsb_snp``
+     - ``hsb_top``
+     - snoop acceptance, parking, snoop responses, CompAcks, notices
+   * - ``hsb_ram_sp``
+     - ``hsb_l1_tags``, ``hsb_l1_data``
+     - single-port RAM wrapper
+
+Parameters
+----------
+
+The parameters of ``hsb_top`` and their values in the two builds are given in
+the interface specification. Each unit takes the ones it needs by name. The
+values below are fixed in the RTL or derived from those parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - module
+     - value
+     - meaning
+   * - ``EPOCH_BITS``
+     - ``hsb_top``
+     - 2
+     - width of an epoch tag
+   * - ``BULK_PORTS``
+     - ``hsb_top``
+     - 4
+     - bulk-write ports of the sequencer and SB read ports
+   * - ``OBQ_LINES``
+     - ``hsb_mshr``
+     - 6
+     - lines of the outbound data queue (``LINES`` of ``hsb_mshr_obq``,
+       whose own default of 12 is overridden)
+   * - ``OBQ_THRESHOLD``
+     - ``hsb_mshr``
+     - 8
+     - beats held above which ``mshr_snp_obq_high`` is high
+   * - ``WAITERS``
+     - ``hsb_mshr_entries``
+     - 4
+     - loads that can wait on one MSHR
+   * - ``QUEUE_DEPTH``
+     - ``hsb_snp``
+     - 4
+     - snoop input queue entries
+   * - ``RSP_DEPTH``
+     - ``hsb_snp``
+     - 8
+     - snoop response FIFO entries
+   * - ``PENDING_MAX``
+     - ``hsb_snp``
+     - 8
+     - charged snoops without a result
+   * - ``ANSWER_LIMIT``
+     - ``hsb_snp``
+     - 12
+     - snoop answer limit in counted cycles
+   * - parking slots
+     - ``hsb_snp``
+     - ``GROUP_LINES``
+     - one per line of a group
+   * - ``RANK_CAP_MIN``
+     - ``hsb_cfg``
+     - 4
+     - smallest RANK_CAP accepted (M = 16)
+   * - ``RANK_CAP_MAX``
+     - ``hsb_cfg``
+     - log2 of ``L1_SETS * L1_WAYS``
+     - largest RANK_CAP and its reset value (10 large, 9 small)
+   * - ``RANK_BITS``
+     - ``hsb_sb``, ``hsb_sb_search``
+     - 15
+     - line bits that the rank compare reads before the modulus mask
+   * - reserved MSHR
+     - ``hsb_mshr``
+     - ``MSHRS - 1``
+     - the MSHR of the ordered request and the AMO
+   * - reserved write-back buffer
+     - ``hsb_mshr_wb``
+     - ``WB_BUFFERS - 1``
+     - the buffer of the reserved MSHR
+   * - walk share
+     - ``hsb_mshr_wb``
+     - buffers 0 to ``WB_BUFFERS - 4``
+     - the buffers that the way walk may take (five with eight buffers)
+   * - data banks
+     - ``hsb_l1_data``
+     - 8 banks of ``L1_SETS / 4 * L1_WAYS`` rows of 256 bits
+     - 256 rows in the large build, 128 in the small
+   * - tag copies
+     - ``hsb_l1_tags``
+     - ``LOAD_PORTS`` + 1 RAMs of ``L1_SETS`` rows
+     - a row holds ``L1_WAYS`` tags of ``42 - log2(L1_SETS)`` bits (280 bits
+       large, 288 small)
+   * - guard key
+     - ``hsb_l1_guard``
+     - 8 bits
+     - tag bits compared for the head-group guard
+   * - read data tag
+     - ``hsb_l1_pipe``
+     - 8 bits
+     - ``l1_rdata_tag``, holding a snoop id, buffer index or slot
+
+Transaction ids on the L2 channels are the MSHR index for an MSHR and
+``MSHRS`` plus the buffer index for a write-back buffer, so ``TXN_ID_BITS``
+must cover ``MSHRS + WB_BUFFERS``. Because a buffer index is taken from the low
+bits of its id, ``MSHRS`` must be a multiple of ``WB_BUFFERS``. A write-back
+carries the same id on ``m_wdat_id``.
+
 RAM wrapper
 -----------
 
@@ -63,8 +270,14 @@ RAM wrapper
 returns the row in ``rdata`` in cycle t+1, and ``rdata`` holds until the next
 read. A write in cycle t is seen by reads from cycle t+1. There is no write
 mask and no reset of the contents. A read and a write never share a cycle.
-The model is a plain array; the synthesis mapping to platform macros is done
-behind this wrapper.
+In simulation the wrapper is a plain array. With ``HSB_ASAP7_MACROS`` defined,
+as the synthesis flow does, it builds the RAM from platform macros: 256-bit
+rows go into ``fakeram7_256x256`` when the depth is a multiple of 256 and into
+stacked ``fakeram7_64x256`` otherwise, and any other width goes into
+``fakeram7_128x64`` tiles. A data bank is therefore one 256 x 256 macro in the
+large build and two stacked 64 x 256 macros in the small one. The macros change
+their output on every enabled cycle, writes included, so the wrapper keeps the
+last row read in a register to hold ``rdata`` until the next read.
 
 Reset
 -----
@@ -72,8 +285,8 @@ Reset
 Every unit takes the one synchronous reset ``rst`` and clears its control
 state in the cycle in which it is high. The valid and ready outputs of the
 core and L2 ports are held low during reset in ``hsb_top`` alone, where each
-is the unit's output gated with ``rst``. The units drive these ports without
-a reset term, so a unit testbench sees them ungated in reset. A transfer that
+is the unit's output gated with ``rst``. Most of these unit outputs have no
+reset term of their own, so a unit testbench can see them ungated in reset. A transfer that
 a unit takes on its side of the gate in a reset cycle has no lasting effect,
 because the control state that it would change is cleared in the same cycle.
 Signals between units keep the reset terms that their function needs (for
@@ -134,11 +347,15 @@ Configuration signals
        slot, read by the walk and by the victim choice of prefetch fills
 
 Event pulses into ``hsb_cfg``: ``sq_ev_commit`` (a bit per lane, store
-committed), ``sb_ev_merge`` (a bit per lane, store merged),
-``l1_ev_write`` (count of bulk-write lines granted this cycle),
-``l1_ev_lock`` (a lock set), ``grp_ev_group`` (a group or AMO finished),
-``snp_ev_park``, ``snp_ev_nack``, and the errors ``mshr_err`` and
-``snp_err``.
+committed, a cycle after the commit), ``sb_ev_merge`` (a bit per lane, store
+merged, in the SB entry stage), ``l1_ev_write`` (count of bulk-write lines
+granted in the previous cycle), ``l1_ev_lock`` (a lock set, a cycle late),
+``grp_ev_group`` (a group or AMO unlocked), ``snp_ev_park``, ``snp_ev_nack``,
+and the errors ``mshr_err``, ``snp_err``
+and ``l1_err``. Each error sets the sticky STATUS bit 3. ``mshr_err`` is raised
+for a response or data beat that no transaction waits for, ``snp_err`` for a
+new snoop to a line whose snoop is parked (or a park with no free slot), and
+``l1_err`` for a data grant that finds its line dirty or locked.
 
 Change sequence
 ---------------
@@ -170,8 +387,9 @@ keep the values in force until the drain ends.
        ``cfg_rank_bits`` (STATUS bits 11:8) take the new values.
    * - w (``l1_walk_walked``)
      - The first pass ends, and walked is set in w+1.
-   * - e (drained, walked, and ``l1_walk_done`` if a walk runs)
-     - The change ends.
+   * - e (drained, and ``l1_walk_done`` if a walk runs)
+     - The change ends. A change without a walk has walked set from t+1, so
+       it ends with the drain.
    * - e+1
      - ``cfg_walk_valid`` is low, busy clears and done is set.
 
@@ -183,13 +401,149 @@ the entry stage in t+1 or later takes the new epoch. Committed stores that
 are still in the SQ or in the SB acceptance stage at the write join the new
 epoch, which the interface specification allows.
 
-Narrow mode is set only by a change start and cleared only by COMMIT. COMMIT
-is refused until a RANK_CAP write has been accepted since reset
+Narrow mode is set by reset and by a change start that alters the target
+modulus, and it is cleared only by COMMIT. COMMIT is refused while a change is
+busy and until a RANK_CAP write has been accepted since reset
 (``cap_written_reg``). The epoch is two bits wide, and at most two epochs are
 in the SB at once, because every change ends only after its old epoch has
 drained and no change starts while one is busy. The checker bound to
-``hsb_top`` asserts that every valid entry carries ``cfg_epoch`` or the epoch
-before it.
+``hsb_sb`` asserts that every valid entry carries ``cfg_epoch`` or the epoch
+before it (``a_two_epochs``).
+
+Store queue
+-----------
+
+The SQ holds ``SQ_ENTRIES`` entries in a circular buffer with three pointers
+(head, commit and tail), each an index with a wrap bit. An entry holds a valid,
+committed, address-valid and data-valid bit, the kind, the AMO operation, the
+48-bit address, the log2 size and 64 data bits. ``s_alloc_ready`` is high while
+at least ``COMMIT_WIDTH`` entries are free, and lane ``i`` takes the entry at
+tail + ``i``. Execution writes set the address or data of the entry they name,
+up to ``COMMIT_WIDTH`` of each a cycle. Commit sets the committed bit of the
+oldest uncommitted entries, one per lane.
+
+A flush loads the tail with ``s_flush_index`` and clears the valid bit of every
+entry from that index up to the old tail. Allocations in the flush cycle are
+dropped with them, and commits in that cycle still mark the older entries.
+
+The oldest entries leave for the SB in order, up to ``COMMIT_WIDTH`` a cycle
+(see below), and an entry is freed in the cycle it moves.
+
+The SQ half of the forwarding search compares, for every entry older than the
+load's bound, the doubleword address and the byte lanes of the store with those
+of the load. For each byte the youngest matching store is picked with a
+priority vector in which the entries below the bound count as younger than
+those at or above it. Only stores with an address take part. AMOs are never
+forwarded, and an AMO or a store without an address older than the bound
+raises ``sq_fwd_amo_older`` or ``sq_fwd_addr_unknown``. An entry allocated in
+the search cycle that lies before the bound counts as an entry without an
+address. The results are registered, so they reach ``hsb_fwd`` in S1.
+
+SQ to SB transfer
+-----------------
+
+``sq_sb_valid[i]`` offers the ``i``-th oldest committed entry, in order
+(lane 1 only with lane 0). A store or AMO is offered only with its address and
+data present; a fence needs neither. The payload is the kind, the AMO
+operation, the 48-bit address, the log2 size and the right-aligned data.
+``sb_sq_ready[i]`` accepts lane ``i``; ready on lane 1 implies ready on
+lane 0. A lane moves in a cycle where both are high. The store is visible to
+the SB search from the next cycle, and the SQ stops showing it from the next
+cycle, so it is never invisible.
+
+Store buffer entries
+--------------------
+
+The SB holds ``SB_ENTRIES`` entries in allocation order between a head and a
+tail pointer. An entry is a line entry (a group line), a fence or an AMO, and
+holds its line address, 64-bit byte mask, epoch, sealed bit, the index of the
+first entry of its tentative group and a batch-start bit. Its 512 data bits
+are kept in its own ``hsb_sb_line``. The entries after the last sealed entry
+form the open region.
+
+A store passes two stages. In the acceptance stage (the cycle of the
+transfer) ``hsb_sb_search`` finds, for each offered store, the youngest line
+entry of the same line and the youngest line entry of the same rank under the
+current ``cfg_rank_bits``. In the entry stage (the next cycle) the store either
+merges into an entry or takes a new entry at the tail. The search results are
+corrected there for the entries that the previous cycle created, which the
+search could not yet see. Lane 0 is handled before lane 1, and lane 1 can
+merge into the entry that lane 0 created or merged into.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - a store merges into
+   * - none (``cfg_mode`` 0)
+     - nothing
+   * - youngest entry, or groups in narrow mode
+     - the youngest entry of its line, if that is the youngest SB entry and
+       unsealed
+   * - groups
+     - the youngest entry of its line, if it is unsealed and the merge is
+       legal (below)
+
+In any mode except none, a lane 1 store to the line of the lane 0 store of the
+same cycle merges into lane 0's entry.
+
+Group formation works on tentative groups, each a run of unsealed entries that
+starts at the entry recorded as its first. A merge into entry E in group mode
+writes the first entry F of E's tentative group into every younger entry, so
+every tentative group from E's to the tail joins into one. The merge is legal
+when no two entries at or after F share a rank. This is kept with a barrier.
+When a store creates an entry whose rank matches an older unsealed entry, the
+youngest such entry becomes the barrier, unless the barrier is already younger.
+A merge is legal only into an entry whose F is younger than the barrier, and
+the barrier is cleared whenever the open region is sealed. A store whose line
+has an unsealed youngest entry but whose merge is not legal seals the open
+region and takes a new entry, so coalescing stops on a rank conflict. The open
+region never holds more than ``GROUP_LINES`` line entries, because a store that
+needs a new entry while it holds that many seals it first. Every entry of the
+open region carries one epoch, because a change of epoch seals it (see
+`Epochs in the SB`_).
+
+Sealing batches tentative groups. In group mode outside narrow mode a new
+entry joins the current batch while the batch holds fewer than
+``GROUP_LINES`` entries and no entry at or after the batch start shares its
+rank. Otherwise, and in every other mode, it starts a new batch. A merge that
+joins groups from before the batch start moves the batch start back to F. The
+head group that the sequencer sees runs from the SB head to the next batch
+start, unsealed entry or fence or AMO entry, and holds at most
+``GROUP_LINES`` entries.
+
+The open region is sealed, ahead of the lane 0 store, when any of these holds:
+
+* ``cfg_seal_req`` pulses (MODE write, COMMIT, change start)
+* ``cfg_mode``, ``cfg_narrow``, ``cfg_rank_bits`` or ``cfg_epoch`` differs from
+  its copy registered in the previous cycle
+* ``fwd_sb_seal`` was high in the previous cycle
+* the open region is not empty and the drain timer has reached
+  ``cfg_drain_timer``
+* the SB occupancy has just reached ``cfg_watermark`` (it seals once on the
+  rising edge, because a level would seal every store into its own group
+  while the SB stays above the watermark)
+* a fence or AMO is in lane 0
+* the lane 0 store's merge is refused, or it needs a new entry and the open
+  region is full.
+
+A lane 1 store or item that takes a new entry seals the open region, including
+lane 0's new entry, for a fence or AMO in lane 1, a refused merge, a full open
+region or a change of configuration. The drain timer is a 16-bit counter that
+restarts at 1 with the first entry of a new open region, counts every cycle
+after that and saturates.
+
+A fence or AMO takes its own entry, which is created sealed and forms an item
+of one entry. It holds no store bytes. The SB holds at most one AMO, whose
+operation, byte offset, size and operand are kept apart from the entries.
+``sb_sq_ready`` is high on lane 0 while at least one entry is free after
+counting the stores in the entry stage, and on lane 1 while two are. The head
+item leaves the SB in the cycle of ``grp_sb_done``, which frees all its
+entries at once.
+
+Store bytes are written into ``hsb_sb_line`` in the entry stage. In one cycle
+a lane 1 byte wins over a lane 0 byte, and both win over the lock-time merge,
+which writes only the bytes whose mask bit is clear.
 
 Epochs in the SB
 ----------------
@@ -207,18 +561,6 @@ with lane 0 was made with the old modulus.
 ``sb_old_epoch`` is the OR over valid entries of an epoch other than
 ``cfg_epoch``. It falls in the cycle after the ``grp_sb_done`` that frees the
 last old entry.
-
-SQ to SB transfer
------------------
-
-``sq_sb_valid[i]`` offers the ``i``-th oldest committed entry, in order
-(lane 1 only with lane 0). A store or AMO is offered only with its address and
-data present; a fence needs neither. The payload is the kind, the AMO
-operation, the 48-bit address, the log2 size and the right-aligned data.
-``sb_sq_ready[i]`` accepts lane ``i``; ready on lane 1 implies ready on
-lane 0. A lane moves in a cycle where both are high. The store is visible to
-the SB search from the next cycle, and the SQ stops showing it from the next
-cycle, so it is never invisible.
 
 Forwarding searches
 -------------------
@@ -242,9 +584,11 @@ computed from the contents seen in S0:
 * ``sb_fwd_amo_pending``: an AMO sits in the SB; ``grp_amo_busy``: the
   sequencer holds an AMO that has not written yet.
 
-``hsb_fwd`` combines per byte: the SQ byte wins over the SB byte. A load whose
-bytes are all covered completes from the stores. ``fwd_sb_seal`` pulses when a
-load sees partial cover involving the SB; the SB seals its open region.
+``hsb_fwd`` combines per byte, and the SQ byte wins over the SB byte. A load
+whose bytes are all covered completes from the stores. ``fwd_sb_seal`` is
+raised from a register in the cycle after a load in S1 sees partial cover, no
+other replay reason and at least one byte that only the SB covers. The SB
+registers it once more and seals its open region in the cycle after that.
 
 ``hsb_sb_forward`` takes each entry's doubleword with a multiplexer on the
 load's doubleword index, picks per byte the youngest covering entry with the
@@ -256,6 +600,67 @@ locked and being written. An SB entry stops being searched only after
 ``grp_sb_done``, which ``hsb_grp`` raises no earlier than the cycle of its
 last bulk-write grant, so a load that misses the entry reads the written
 data from the array.
+
+Load pipeline
+-------------
+
+``hsb_fwd`` runs one pipeline per load port. ``s_load_ready`` is always high,
+and a load that cannot complete replays with a reason code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - S0
+     - the load is accepted, and the SQ search, the SB search and the tag read
+       start
+   * - S1
+     - the searches and the tag compare are combined, the reason is chosen,
+       and a hit requests its bank or a miss is handed to ``hsb_mshr``
+   * - S2
+     - the half line from the bank or the forwarded doubleword is aligned to
+       the load, and a notice to the line turns reason 0 into reason 7
+   * - S3
+     - ``s_load_resp_*`` is driven from registers, three cycles after S0
+
+A load handed to an MSHR has no response in S3. It is answered later on the
+``s_mret_*`` lanes. In S1 the first of these that holds gives the reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - condition
+     - reason
+   * - 1
+     - an older SQ store or AMO has no address
+     - 3
+   * - 2
+     - an older AMO is in the SQ, an AMO is in the SB, or the sequencer holds
+       an AMO (``grp_amo_busy``)
+     - 4
+   * - 3
+     - the youngest covering SQ store of a byte has no data
+     - 2
+   * - 4
+     - some but not all bytes are covered
+     - 1
+   * - 5
+     - a notice to the line in S0 or S1
+     - 7
+   * - 6
+     - every byte is covered
+     - 0
+   * - 7
+     - the tag copy was not granted in S0
+     - 5
+   * - 8
+     - a hit, with the bank granted or not
+     - 0 or 5
+   * - 9
+     - a miss, handed to an MSHR or refused
+     - none, or 6
 
 Load lookups in the L1
 ----------------------
