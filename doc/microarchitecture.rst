@@ -818,12 +818,15 @@ Bulk write and unlock: ``grp_l1_bw_*`` offers up to four full lines with set
 and way; ``l1_grp_bw_grant`` grants each in the same cycle, given the bank
 pairs left free by the maintenance pipeline (two offers to one pair: the lower
 port wins). A granted line is written and its state becomes M. A
-``grp_l1_unlock`` pulse clears every lock bit at once.
+``grp_l1_unlock`` pulse clears every lock bit and every pin bit at once. A
+lock or pin set in the unlock cycle belongs to the next lock phase and stays.
 
 Replacement chooses among the ways of ``cfg_fill_enable`` that are neither
 locked nor pinned, and, for a fill that carries no write-back buffer, not
-dirty (tree pseudo-LRU, updated on fills and hits of the maintenance
-pipeline). Invalid ways are taken first. A fill that finds no such way
+dirty. Invalid ways are taken first, and otherwise a tree pseudo-LRU of
+``L1_WAYS - 1`` bits per set chooses, turning away from a subtree with no
+candidate. The tree is updated by fills that allocate and by probes and locks
+that hit, not by snoops or loads. A fill that finds no such way
 completes without allocating and raises a notice. Its loads have already been
 answered.
 
@@ -837,18 +840,19 @@ the check short. A false match only narrows the choice of the prefetch, which
 at worst completes without allocating. Locked and pinned head lines are
 already skipped by the lock and pin bits.
 
-A fill can find its line already present. An ownership prefetch or an
-ordered request may be sent for a line held in S, or in E when a load fill
-installed it after the probe, and a group can lock and write an E line while
-the prefetch is outstanding. The fill is then handled by rule:
+A fill can find its line already present. A ReadUniquePrefetch can leave for
+a line held in S, and an ordered ReadUnique for a line that another fill of
+the block installed after the failed lock. A data grant that finds its line
+clean and unlocked writes the grant data in place, and the line takes the
+granted state (E for a locked install). The fill counts as allocated and
+raises no notice.
 
-* Line clean and unlocked: the grant data is written in place and the line
-  takes the granted state.
-* Line dirty or locked: the copy, its data and its state stay, and the grant
-  data is dropped. Such a grant is always in E, so the copy stays owned. A
-  locked install reads the copy as its merge data, as for a dataless grant.
-
-Either way the fill counts as allocated and raises no notice.
+A data grant never finds its line dirty or locked, because no line is locked or
+written while the block has a request for data open on it. Should one do so,
+the copy, its data and its state stay, the grant data is dropped, and
+``l1_err`` sets the sticky error bit in the next cycle. A locked install then
+reads the copy as its merge data, as for a dataless grant. The L1 checker
+asserts that the case never arises (``a_grant_not_kept``).
 
 Way walk
 --------
@@ -1164,8 +1168,8 @@ Outbound queue depth
 ``H`` never exceeds 12 and every owed beat needs its own cycle of the data
 horizon, so at most 12 beats, or 6 lines, are owed at once. The outbound
 queue has ``OBQ_LINES`` lines, a parameter of ``hsb_mshr`` that is 6 by
-default (3,072 data flops, half the former 12 lines). The threshold of
-``mshr_snp_obq_high`` stays at 8 beats. The bound checkers assert that the
+default (3,072 data flops). The threshold of ``mshr_snp_obq_high`` is 8
+beats. The bound checkers assert that the
 queue never overflows, that ``owed_beats_reg`` never exceeds ``H``, that no
 charge exceeds 12 and that no snoop line is passed by more than two
 write-back beats.
@@ -1216,14 +1220,67 @@ a cycle, then issues the fill into the pipeline. An ordinary MSHR takes a free
 ordinary write-back buffer for the fill if there is one (while the walk
 claims, not the one that it picks), and otherwise goes without. The reserved
 MSHR always uses the reserved buffer. After the fill's result it sends CompAck through
-``hsb_snp``, releases an unused buffer and frees. A Nack ends the MSHR at once
-with reason 7 to its waiting loads. Because no fill waits for a buffer, the
+``hsb_snp``, releases an unused buffer and frees. A Nack ends the transaction
+at once: the MSHR no longer counts as open on its line, answers its waiting
+loads with reason 7 and then frees. Because no fill waits for a buffer, the
 completion acknowledgements of two blocks can never wait on each other
 through their write-back buffers.
 
+.. list-table::
+   :header-rows: 1
+
+   * - MSHR state
+     - meaning
+   * - FREE
+     - unused
+   * - REQ
+     - allocated, request not yet sent (a load miss also waits here for a
+       write-back of its line to end)
+   * - GRANT
+     - request sent, waiting for the data beats, the dataless grant or the
+       Nack
+   * - RETURN
+     - grant complete, answering the waiting loads
+   * - FILL, FILLING
+     - waiting for the maintenance pipeline, then for the fill's result
+   * - ACK, ACK_OUT
+     - waiting for the CompAck turn, then for ``hsb_snp`` to send it
+   * - DROP
+     - Nacked, answering the waiting loads with reason 7
+
+A load joins an MSHR of its line in REQ, GRANT or RETURN (not after a
+dataless grant) while it has a free waiting slot. A load whose line has an
+MSHR that it cannot join replays with reason 6 rather than open a second
+transaction. ``hsb_mshr_alloc`` gives a new load miss the lowest free ordinary
+MSHR and a prefetch the highest.
+
+Several requesters are chosen round-robin by ``hsb_mshr_arb``, starting after
+the last grant:
+
+.. list-table::
+   :header-rows: 1
+
+   * - choice
+     - among
+   * - next L2 request (one register stage before ``m_req``)
+     - MSHRs in REQ with no write-back of their line pending, and write-back
+       buffers holding a victim whose line has no open MSHR
+   * - next fill into the maintenance pipeline
+     - MSHRs in FILL
+   * - next CompAck offered to ``hsb_snp``
+     - MSHRs in ACK
+   * - next miss return
+     - MSHRs with a load to answer (lowest waiting slot first); the return
+       leaves on ``s_mret_*`` two cycles after the choice
+   * - next write-back data
+     - buffers that have their go-ahead and their data
+
 A write-back buffer receives a dirty victim, sends WriteBack, waits for the
 go-ahead and sends the two data beats, marked cancelled if a snoop took the
-data in between. A request for a line that sits in a write-back buffer is not
+data in between. Its states are FREE, RESERVED (held for a fill or a walk
+step), VICTIM, WAIT_GO, SEND and DRAIN (until its last beat is taken on
+``m_wdat``). A fill or walk step that evicts no dirty line returns its
+RESERVED buffer to FREE with its result. A request for a line that sits in a write-back buffer is not
 sent before that write-back ends. In the other direction, a victim can leave
 the L1 while the MSHR that installed it still waits to send CompAck (the line
 was written and then evicted, or walked, in between). Its buffer records the
@@ -1234,16 +1291,20 @@ only while the reserved write-back buffer is free, and keeps that buffer for
 the fill until it has installed, so a lock phase never waits on a write-back
 that waits for another hart's completion.
 
-``hsb_mshr`` owns the outbound data queue. Snoop data (from ``l1_rdata`` or a
-write-back buffer) and write-back data share it as described in "Snoop
-acceptance and outbound order". The two beats of a line are never split.
-``mshr_snp_obq_high`` is high while the queue holds more than 8 beats.
+``hsb_mshr_obq`` holds the outbound data queue of snoop lines, from
+``l1_rdata`` or from a write-back buffer, up to two a cycle. Write-back data
+goes from its buffer straight to the output stage, and the two share
+``m_wdat`` as described in "Snoop acceptance and outbound order". The two beats
+of a line are never split. ``mshr_snp_obq_high`` is high while the queued
+lines hold more than 8 beats.
 
 Group sequencer
 ---------------
 
-``hsb_grp`` works on the head item and looks one sealed group ahead. It takes
-the head item when it is idle. While it works on an item it copies the lines
+``hsb_grp`` works on the head item and looks one sealed group ahead. Its
+states are IDLE, RUN (probes, prefetches, lock phase and merge), COMPUTE (one
+cycle of an AMO), WRITE (bulk write) and FENCE (one cycle). It takes the head
+item when it is idle. While it works on an item it copies the lines
 of the following sealed group (``sb_grp_next_*``) into a second bank, and when
 the head group finishes, that group moves into the head bank in the same
 cycle, so the next lock phase needs no take cycle.
@@ -1338,3 +1399,91 @@ When every line is locked and full, up to four lines a cycle are written.
 last bulk-write grant. A fence item completes in the cycle after its take
 with ``s_fence_done``. An AMO item locks its line with data, computes, writes
 the line, unlocks, and answers on ``s_amo_resp_*`` in the cycle of its write.
+The old doubleword is taken from the merge data, and ``hsb_grp_amo`` computes
+the new one in COMPUTE. A 32-bit AMO works on the word at byte offset bit 2,
+compares signed operations on sign-extended values, and returns the old word
+zero-extended. The bulk write replaces only the AMO's doubleword of the line.
+
+Counters and queue sizes
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter or queue
+     - module
+     - size
+     - behaviour
+   * - event counters (CNT_COMMIT to CNT_NACK)
+     - ``hsb_cfg``
+     - 7 x 32 bits
+     - count the event pulses and wrap
+   * - SQ head, commit and tail
+     - ``hsb_sq``
+     - ``log2(SQ_ENTRIES)`` + 1 bits
+     - index with wrap bit
+   * - SB head and tail
+     - ``hsb_sb``
+     - ``log2(SB_ENTRIES)`` bits
+     - the occupancy is kept beside them in ``log2(SB_ENTRIES)`` + 1 bits
+   * - SB drain timer
+     - ``hsb_sb``
+     - 16 bits
+     - restarts at 1 with a new open region, saturates
+   * - SB open-region and batch counts
+     - ``hsb_sb``
+     - ``log2(GROUP_LINES + 1)`` bits
+     - line entries in the open region and in the current batch
+   * - epoch
+     - ``hsb_cfg``, ``hsb_sb``
+     - 2 bits
+     - wraps, at most two epochs live
+   * - snoop acceptance history
+     - ``hsb_snp``
+     - 3 bits
+     - acceptances of the last three cycles
+   * - snoop input queue
+     - ``hsb_snp``
+     - 4 entries
+     - accepted snoops waiting for the pipeline
+   * - parking buffer
+     - ``hsb_snp``
+     - ``GROUP_LINES`` slots
+     - slot states free, parked, ready and in flight
+   * - snoop response FIFO
+     - ``hsb_snp``
+     - 8 entries
+     - responses in pipeline order
+   * - outstanding snoops
+     - ``hsb_snp``
+     - 4 bits, at most 8
+     - accepted or replayed snoops until answered or parked
+   * - data and response horizons, hold
+     - ``hsb_snp``
+     - 6 bits each
+     - see "Snoop acceptance and outbound order"
+   * - owed beats
+     - ``hsb_snp``
+     - 5 bits, at most 12
+     - beats owed by charged snoops
+   * - CompAck gap
+     - ``hsb_snp``
+     - 4 bits
+     - loaded with 15 when a CompAck passes a queued response, counts down in
+       counted cycles
+   * - outbound data queue
+     - ``hsb_mshr_obq``
+     - ``OBQ_LINES`` lines (6)
+     - snoop lines, two beats each
+   * - waiting loads
+     - ``hsb_mshr_entries``
+     - 4 per MSHR
+     - answered one a cycle over all MSHRs
+   * - way walk
+     - ``hsb_l1_walk``
+     - one pending and one revisit bit per set
+     - sets still to walk and sets to visit again after the drain
+   * - pseudo-LRU
+     - ``hsb_l1_repl``
+     - ``L1_WAYS - 1`` bits per set
+     - reset to zero
