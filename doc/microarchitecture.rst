@@ -330,7 +330,7 @@ Configuration signals
        phase and no AMO for an item whose epoch equals ``cfg_epoch``
    * - ``cfg_walk_valid``, ``cfg_walk_way``
      - level from the cycle after a write that disables a way: walk every set
-       of way ``cfg_walk_way``; dropped in the cycle after the change is done
+       of way ``cfg_walk_way``; low again from the cycle in which done is set
    * - ``cfg_old_epoch``
      - a change is busy and its old epoch has not drained; enables the
        exception fill and holds back the revisits
@@ -939,7 +939,7 @@ CompAck may also go ahead of queued responses, but at most once in 16
 counted cycles (defined below). Without that turn a response queue held up by
 ``m_srsp_ready`` never empties under a snoop storm, the CompAck waits, and
 meanwhile the home keeps the line serialized and the MSHR stays busy, which
-stretched the drain of a change by hundreds of cycles. A response or CompAck
+can stretch the drain of a change. A response or CompAck
 that is offered stays on the channel until it is taken.
 ``hsb_snp`` also registers the notices onto ``s_notice_*``.
 
