@@ -163,7 +163,10 @@ whose covering test is a known failure says so.
        takes the way behind the walk) and ``dr15_no_exception`` (cap
        ``L1_SETS x 4``, it never does); assertions ``a_walk_fill_exception``
        and ``a_disabled_way_empty`` in the L1 checker, cover points
-       ``c_walk_exception_fill`` and ``c_walk_revisit``
+       ``c_walk_exception_fill`` and ``c_walk_revisit``; model runs
+       ``maint_no_exception``, ``maint_no_fill_revisit`` and
+       ``maint_early_done`` find the failure when the exception, the revisit
+       or the wait for the drain is taken away
    * - DR16
      - A change that keeps M reports done before the drain. Repeated changes
        wrap the two-bit epoch, an old group reads as new and locks under
