@@ -1116,8 +1116,9 @@ Reconfiguration
 
 Firmware changes the enabled L1 ways and the rank cap while the block runs.
 An accepted write to WAY_ENABLE or RANK_CAP starts a change, and STATUS bit 0
-(busy) is set in the next cycle. STATUS bits 1, 4 and 5 are cleared when a
-change starts. The change then goes through these steps:
+(busy) is set in the next cycle, and STATUS bits 1 and 4 are cleared in
+the same cycle. Bit 5 is cleared then only if the write disables a way, as
+step 3 gives. The change then goes through these steps:
 
 1. The open region is sealed, and EPOCH advances by one (modulo 4). Stores
    that reach the SB after the write carry the new epoch, and no store merges
