@@ -36,7 +36,11 @@ Harness
      - clocking, reset schedule, APB firmware, change clock, run phases and
        watchdog
    * - ``dv/tb/hsb_tests.cpp``
-     - the test list
+     - the random and directed tests, and the list that gathers every test
+   * - ``dv/tb/hsb_stream_tests.cpp``
+     - throughput and write-count streams
+   * - ``dv/tb/hsb_register_tests.cpp``
+     - register reset values and refused accesses
    * - ``dv/tb/hsb_reconfig_tests.cpp``
      - reconfiguration tests and their firmware model
    * - ``dv/tb/hsb_main.cpp``
@@ -44,6 +48,9 @@ Harness
    * - ``dv/tb/hsb_path_tests.cpp``
      - store-path tests on cold lines, full write-back buffers and grants to
        lines that are still held
+   * - ``dv/tb/hsb_lock_tests.cpp``
+     - fills into a set whose enabled ways are all locked, and prefetches
+       that meet the head group's lines
    * - ``dv/tb/hsb_stress_tests.cpp``
      - random reconfiguration, refused register accesses and resets under
        full snoop traffic, with their own firmware model
@@ -148,9 +155,9 @@ configured stall stretch reaches, so only a home node that waits on the block
 can. It fails the test when the block refuses a grant (a beat on ``m_rdat`` or
 a dataless grant on ``m_rsp``) while ``m_srsp`` is stalled and fewer CompAcks
 are owed than the block has MSHRs, because every MSHR keeps its own CompAck.
-In the latest ``make test`` (see Status) a grant was offered with ``m_srsp``
-stalled in 21,054 cycles of the large build and 16,184 of the small one, and
-none was refused.
+In the first ``make test`` on the merged design (see Status) a grant was
+offered with ``m_srsp`` stalled in 21,054 cycles of the large build and 16,184
+of the small one, and none was refused.
 
 Firmware
 ~~~~~~~~
@@ -644,16 +651,16 @@ Reconfiguration tests
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every reconfiguration test runs on both builds. The reconfiguration tests
-replace the boot sequence with a firmware model that follows the specification (sections "Reconfiguration" and "Firmware
-procedure"). At boot each block's firmware reads the reset values, writes
-RANK_CAP, reads STATUS until done is set and writes COMMIT. A change is a
-write of WAY_ENABLE or RANK_CAP on one or more blocks, followed by STATUS reads
-on each of them, back to back, until done is set. The model keeps the expected
-way mask, cap, epoch and narrow bit of every block. Every STATUS read during a
-change must show busy or done but not both, the expected narrow bit and either
-the old or the new M. Once done is set, STATUS must show the new M with
-DRAINED and WALKED set, and EPOCH, WAY_ENABLE and RANK_CAP must read back the
-expected values.
+replace the boot sequence with a firmware model that follows the specification
+(sections "Reconfiguration" and "Firmware procedure"). At boot each block's
+firmware reads the reset values, writes RANK_CAP, reads STATUS until done is
+set and writes COMMIT. A change is a write of WAY_ENABLE or RANK_CAP on one or
+more blocks, followed by STATUS reads on each of them, back to back, until
+done is set. The model keeps the expected way mask, cap, epoch and narrow bit
+of every block. Every STATUS read during a change must show busy or done but
+not both, the expected narrow bit and either the old or the new M. Once done
+is set, STATUS must show the new M with DRAINED and WALKED set, and EPOCH,
+WAY_ENABLE and RANK_CAP must read back the expected values.
 
 Every change-time figure is printed as its total and its parts. The harness
 watches every APB access of every block. An accepted write of WAY_ENABLE or
@@ -844,10 +851,11 @@ more than four cycles in a row.
      - total, drain, walk and revisit cycles and ordered requests of each
        change, largest go-ahead
 
-The worst change of each kind in the time tests of the latest ``make test``
-(see Status) is given below in cycles from the write to done. Every change is
-held to the limit, while the figure that a ``reconfig_time`` test prints is
-the worse of its way disables and modulus changes only.
+The worst change of each kind in the time tests of the first ``make test`` on
+the merged design (see Status) is given below in cycles from the write to
+done. Every change is held to the limit, while the figure that a
+``reconfig_time`` test prints is the worse of its way disables and modulus
+changes only.
 
 .. list-table::
    :header-rows: 1
@@ -877,6 +885,11 @@ the worse of its way disables and modulus changes only.
      - 1,474
      - 1,154
      - 560
+   * - ``dr18_dr19_change_time_2``
+     - large
+     - 974
+     - 864
+     - 1,730
    * - ``reconfig_time_1``
      - small
      - 404
@@ -898,6 +911,13 @@ the worse of its way disables and modulus changes only.
      - 550
      - 940
 
+The ``dr18_dr19_change_time_2`` row comes from a run of that test alone on
+the large build's testbench (``hsb_tb dr18_dr19_change_time_2``), whose way
+enable of 1,730 cycles is the largest of the two tests. The figures of this
+test on the small build were not kept. In the ``make test`` of the
+``.ci/run`` given in the README, no change of either test took more than 940
+cycles on the small build.
+
 In every change of the table the drain is nearly all of the total. The walks
 of the way disables took 318 to 714 cycles and ended within the drain.
 
@@ -908,9 +928,11 @@ and the worst change of ``dr16_back_to_back`` took 2,660 cycles (large) and
 
 In an earlier run of the whole list, the grant of the last line in
 ``dr15_exception_fill`` went out 682 cycles after the way disable in the large
-build and 350 in the small one, in the cycle in which WALKED was read, and
-the change was done 34 and 44 cycles later. In all four runs of the two
-exception tests, at most five ordinary write-back buffers
+build and 350 in the small one, in the cycle in which WALKED was read, and the
+change was done 34 and 44 cycles later. A run of that test alone on the
+present large build (``hsb_tb dr15_exception_fill``) gave 712 cycles, again in
+the cycle of the WALKED read, and done 32 cycles later. In all four runs of
+the two exception tests, at most five ordinary write-back buffers
 (``WB_BUFFERS - 3``) held walk write-backs at once, and the walk reached that
 number. ``reconfig_time_2`` once missed the limit with 2,136 cycles for a way
 disable on core 2, until a waiting CompAck got a turn on the snoop response
@@ -1014,8 +1036,9 @@ checker's one-transaction-per-line assertion during a way disable, and in
 three of them the home node also saw a WriteBack leave for a line whose
 ReadUnique or ReadUniquePrefetch was still open.
 
-The figures below come from the latest ``make test`` (see Status). The worst
-change is given as total (drain, walk, revisit, ordered requests).
+The figures below come from the first ``make test`` on the merged design (see
+Status). The worst change is given as total (drain, walk, revisit, ordered
+requests).
 
 .. list-table::
    :header-rows: 1
@@ -1044,10 +1067,148 @@ change is given as total (drain, walk, revisit, ordered requests).
 
 The other nine runs passed. In the large build ``stress_reconfig_1``,
 ``stress_reconfig_2`` and ``stress_reset_3`` exceed the 2,000-cycle limit,
-nearly all of it in the drain of the old-epoch groups, and are listed in ``dv/tests/cases/known_failures.txt`` for their change time. The
-drains grew when snoop acceptance began to count the responses and data beats
-that the block owes, and the cause within the drain has not been found.
+nearly all of it in the drain of the old-epoch groups, and are listed in
+``dv/tests/cases/known_failures.txt`` for their change time. The drains grew
+when snoop acceptance began to count the responses and data beats that the
+block owes, and the cause within the drain has not been found.
 ``stress_reconfig_3`` is not held to the limit.
+
+Unit testbenches
+----------------
+
+hsb_sb and hsb_grp have testbenches of their own in ``dv/unit``. ``make
+test`` builds each for both builds (the large build's parameters and those of
+``G_sb_small`` and ``G_grp_small`` in the Makefile), with the unit's bound
+checker, and runs all four binaries beside the top-level testbenches. Each
+case prints a PASS or FAIL line, and each binary ends with ``N passed, N
+failed``. The unit testbenches have no known-failure list and are not run
+under coverage.
+
+``tb_sb`` drives the committed transfers from the SQ on every lane, the
+configuration inputs and seal requests of hsb_cfg, the forwarding searches
+and seals of hsb_fwd, and the sequencer's lock-time merge and done. A C++
+model of the SB (``dv/unit/sb/sb_model.h``), written from the coalescing
+rules of the interface specification, predicts every merge and checks the
+head item (kind, epoch, lines and the group rules), the next group, the data
+of every line at the bulk read, the forwarding results and the old-epoch
+flag. ``sb_sq_ready`` must be low in reset and never high on lane 1 without
+lane 0. Every mismatch and every failed assertion fails the case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it checks
+   * - ``dr1_rank_conflict``
+     - the stores P, Q, P, R, Q with P and R of one rank (DR1). Only the
+       second P merges, and no drained group holds both P and R
+   * - ``same_line_one_cycle``
+     - two stores to one line in one cycle. The second merges into the entry
+       that the first creates, a search sees the younger bytes, and one line
+       drains
+   * - ``four_line_stream``
+     - 4,096 8-byte stores cycling over four lines at the reset drain timer
+       and watermark. At most one line may drain per eight stores, and the
+       ratio is reported
+   * - ``sequential_at_watermark``
+     - 1,024 sequential 8-byte stores while every done comes 60 cycles late,
+       so the SB stays above the watermark. At most one line may drain per
+       four stores, and groups must average at least two lines
+   * - ``random_none_11`` to ``_13``, ``random_youngest_11`` to ``_13``,
+       ``random_groups_11`` to ``_13``, ``random_narrow_11`` to ``_13``
+     - random stores, fences and AMOs on every lane over ten lines and four
+       lines that tie with them in rank, with random seal requests, searches
+       and done delays, in each mode (``narrow`` is group mode in narrow
+       mode), at a modulus of 256 and seeds 11 to 13
+   * - ``random_groups_rank4_11`` to ``_13``
+     - the same in group mode at a modulus of 16, seeds 111 to 113
+   * - ``amo_reused_slot``
+     - AMOs, with stores between them, in entries that held full lines
+       before
+   * - ``mode_changes``
+     - twelve random bursts, with the mode, the narrow bit and the epoch
+       changed and a seal requested after each
+   * - ``reset_mid_traffic``
+     - a reset in mid-traffic. In the first cycle after it ``sb_sq_ready``
+       is high, no head item is shown and a store is accepted
+   * - ``epoch_no_merge_entry``, ``epoch_no_merge_acceptance``
+     - a store that meets an epoch change in the entry stage or in the
+       acceptance stage takes a new entry, and the next store of the line
+       merges into that entry. The old-epoch flag must rise and then fall in
+       the drain
+   * - ``epoch_seal``
+     - an epoch change seals the open region, which drains as one group, and
+       no store merges across the change
+   * - ``narrow_youngest_only``, ``youngest_mode_rule``,
+       ``no_coalescing_rule``
+     - the stores P, Q, P, P in narrow mode, in youngest-entry mode and
+       without coalescing. Only the last store merges (none without
+       coalescing), and every group holds one line
+   * - ``change_sequence_groups``, ``change_sequence_youngest``,
+       ``change_sequence_none``
+     - random traffic with at least ten changes made as hsb_cfg makes them:
+       a new epoch with a seal, narrow mode when the modulus moves, the new
+       modulus once no old-epoch entry is left, and the commit later
+
+``tb_grp`` drives hsb_grp with a model of the SB's items (groups, fences and
+AMOs), of the L1 maintenance pipeline (probe and lock results, merge data,
+installs of ordered fills, bulk-write grants) and of the MSHR, parking and
+hold inputs. Lines come from a pool whose states the model keeps. The
+testbench fails a case on a lock requested before every lower rank of the
+group is held, a lock after a failed lock of the same pass, a lock phase
+started under the hold, a probe of a line outside the head and next
+items, a prefetch of an owned line, an ordered request of the wrong kind,
+line or way, merge data other than that of the operation that set the lock,
+a bulk write of a line that is not locked, twice or with data other than the
+merged line, an unlock before every line is written, a fence or AMO
+completion without done, an AMO result that differs from its own ALU model,
+and 20,000 cycles without progress.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it checks
+   * - ``fence_stream``
+     - fences only
+   * - ``groups_all_owned``
+     - groups whose lines are all owned, the pipeline always ready, every
+       bulk write granted, the parking buffer always empty and no snoops
+   * - ``groups_random``
+     - groups over lines owned, shared or invalid, with snoops and remote
+       writes to unlocked lines, Nacks and random ready
+   * - ``groups_lock_failures``
+     - mostly unowned lines of a pool of 24, a snoop or remote write to an
+       unlocked line in a fifth of the cycles, 70 percent of prefetches
+       Nacked and the parking buffer often busy
+   * - ``groups_small_modulus``
+     - a modulus of twice ``GROUP_LINES``, so rank ties are common
+   * - ``groups_backpressure``
+     - the pipeline ready 30 percent of the time, bulk writes granted 20
+       percent, the prefetch and ordered request channels rarely ready,
+       ordered fills 80 cycles late, and no entry with a full byte mask
+   * - ``amo_corners``
+     - AMOs of every operation on corner old values and operands
+   * - ``amo_random``
+     - random AMOs
+   * - ``mixed_items``
+     - groups, fences and AMOs mixed four to one to one
+   * - ``reset_in_traffic``
+     - the same with a reset about every 300 cycles
+   * - ``lock_hold``
+     - the same with epoch holds raised and released at random. Requires a
+       prefetch of a held item
+   * - ``prefetch_cold``
+     - no line owned, a pool of 400 lines and prefetch fills 40 cycles late.
+       At least 60 percent of the lines must lock at the first try after
+       their prefetch, and a prefetch for the next group is required
+   * - ``prefetch_nacked``
+     - every prefetch Nacked
+   * - ``ordered_stale_result``
+     - the ordered request is refused while another transaction of the block
+       has its line, which is snooped away and comes back owned, shared or
+       not at all. Requires an ordered request for a line owned again and a
+       failed locked fill
 
 Formal
 ------
@@ -1364,10 +1525,17 @@ deadlocks after 22 steps.
 Running
 -------
 
-One binary serves each build. Without test names it runs every test, each in
-its own process, ``--jobs`` at a time. ``--log`` names the folder that
-receives one log per test with the cover counts, ``--known`` names the
-known-failure list and ``--timeout`` limits each test in seconds. With the
+One binary serves each build (``<BUILD>/top-large/hsb_tb`` and
+``<BUILD>/top-small/hsb_tb``). Test names on the command line select the
+tests to run, and without them it runs every test, each in its own process,
+``--jobs`` at a time. ``--list`` prints every test with its seed. ``--log``
+names the folder that receives one log per test with the cover counts (and,
+in the large build, its coverage data), ``--known`` names the known-failure
+list and ``--timeout`` limits each test in seconds (900 unless given). A test
+that runs out of time or crashes fails. ``make test`` passes
+``+verilator+rand+reset+2``, ``--known`` and ``--log``, and
+``dv/run_tests.py`` runs the six binaries at once, fails one that runs past
+30 minutes or prints no count line, and prints the total count. With the
 environment variable ``HSB_CONTINUE`` set, a run goes on past a design
 assertion so that the end-to-end checks are seen too, and the test still
 fails. ``HSB_TRACE`` prints the core-side port events to the log, and the
@@ -1376,7 +1544,7 @@ plusarg ``+snoop_trace`` prints the snoop events of every block.
 Status
 ------
 
-The latest ``make test`` ran on the merged design before the seven snoop
+The first ``make test`` on the merged design ran before the seven snoop
 stall tests were added, with the unit testbenches and every other top-level
 test of both builds. The unit testbenches passed (``tb_sb`` 31 cases and
 ``tb_grp`` 14 on each build). Every snoop answer was within the limit, and no
@@ -1426,10 +1594,30 @@ Stress tests). They have since been listed in
      - 0
      - 0
 
-The seven snoop stall tests pass on both builds. Their figures come from runs
-of those tests alone after that ``make test``. The full run of ``make test``
-that includes them, and the run of ``.ci/run`` on the final tree, are given in
-the README.
+``make test`` then ran with every test of both builds, the seven snoop stall
+tests among them, in the ``.ci/run`` of a clean clone of the present RTL that
+the README describes. It passed, with the three known failures of the large
+build, and the snoop answer figures over every top-level test of that run are
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, over every top-level test of the ``.ci/run``
+     - large
+     - small
+   * - snoops measured of those accepted
+     - 709,003 of 723,095
+     - 596,142 of 607,357
+   * - largest answer time, cycles (limit 12)
+     - 12
+     - 12
+   * - largest among snoops whose outbound channels stayed ready
+     - 12
+     - 11
+
+The figures of the seven snoop stall tests below come from runs of those
+tests alone (``hsb_tb`` with the test names) after the first ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1503,12 +1691,12 @@ write-back buffer of both blocks then held a WriteBack waiting for its
 go-ahead, and each block had a granted fill waiting for a buffer, so neither
 sent the CompAck that the other's go-aheads waited for. With the current rule
 it passes on both builds, with all seven ordinary buffers of both blocks busy
-and, in the latest ``make test``, 699 (large) and 414 (small) go-aheads held
-back.
+and, in the first ``make test`` on the merged design, 699 (large) and 414
+(small) go-aheads held back.
 
-In the latest ``make test``, 3,981 of the 4,000 destination lines of
-``copy_stream_cold`` (large) and 3,957 (small) were first installed by
-ReadUniquePrefetch and the rest by ordered ReadUnique.
+In the first ``make test`` on the merged design, 3,981 of the 4,000
+destination lines of ``copy_stream_cold`` (large) and 3,957 (small) were first
+installed by ReadUniquePrefetch and the rest by ordered ReadUnique.
 
 In the same run ``fill_line_present`` reached a data grant to a line that the
 block still holds 54 times in the large build (12 ordered ReadUnique, 42
@@ -1520,7 +1708,7 @@ Measured figures
 
 Store throughput is the lowest of the four cores, in committed stores a
 cycle. The write ratio is stores per data-array line write over the four
-cores. Every figure comes from the latest ``make test``.
+cores. Every figure comes from the first ``make test`` on the merged design.
 
 .. list-table::
    :header-rows: 1
@@ -1820,9 +2008,10 @@ that uses them (``hsb_l1`` and ``hsb_sb``).
 The goal is 90 percent of the lines and 90 percent of the branch arms in
 total, and a hit on every cover point. A miss fails the target unless it is
 named in ``dv/coverage/known_misses.txt`` with its figure and reason, and the
-figure measured is not below the one listed. The target also fails when the data holds a line that the script cannot read, when a labelled
-cover point of the checkers is missing from the data, and when an exclusion
-names a line without a point or code that a test reached.
+figure measured is not below the one listed. The target also fails when the
+data holds a line that the script cannot read, when a labelled cover point of
+the checkers is missing from the data, and when an exclusion names a line
+without a point or code that a test reached.
 
 Exclusions
 ~~~~~~~~~~
@@ -1843,7 +2032,7 @@ must move with its code.
      - default arm of the MSHR state case, whose register is reset and is
        written only with the nine listed states
    * - ``rtl/hsb_mshr_wb.v``
-     - 209 to 210
+     - 232 to 233
      - default arm of the write-back buffer state case, whose register is
        reset and is written only with the six listed states
 
@@ -1851,8 +2040,14 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` on the data of an earlier run of the large
-build's 78 top-level tests. The tests added since, the snoop stall tests
-among them, are not in these figures.
+build's 78 top-level tests, on the RTL before the L1 error path and the snoop
+acceptance rule, which changed ``hsb_cfg.v``, ``hsb_l1.v``,
+``hsb_l1_pipe.v``, ``hsb_mshr.v``, ``hsb_mshr_obq.v``, ``hsb_snp.v`` and
+``hsb_top.v``. The tests added since, the snoop stall tests among them, are
+not in these figures. The ``make coverage`` of the ``.ci/run`` given in the
+README ran on the present RTL with every test and passed, so the totals met
+the goal there and every cover point had a hit, but its figures were not
+kept.
 
 .. list-table::
    :header-rows: 1
@@ -1909,7 +2104,9 @@ among them, are not in these figures.
      - 99.1 %
 
 ``hsb_top`` has no procedural code and so no points. The points that no test
-reached are these.
+reached are these, at their lines in the RTL of that run. The lines of
+``hsb_l1_pipe.v``, ``hsb_mshr_obq.v`` and ``hsb_snp.v`` have moved since
+to lines 361, 177 and 178, and 269.
 
 .. list-table::
    :header-rows: 1
@@ -1941,8 +2138,9 @@ checkers. A hit is a cycle in which the property held, summed over the four
 cores and both load ports.
 The hits of ``c_fill_all_locked`` were read from the coverage data of its
 two tests alone, which were added after the run that gave the other
-figures. ``c_obq_wb_ahead_two`` was added after both, and its hits have not
-been measured.
+figures. The last twelve points of the table were added after both. Their
+hits were read from the coverage data of single runs of the large build's
+testbench (``hsb_tb <test>``) and are given with the test.
 
 .. list-table::
    :header-rows: 1
@@ -2011,10 +2209,6 @@ been measured.
    * - ``hsb_l1_checker.c_fill_all_locked``
      - a load fill into a set whose enabled ways are all locked
      - 10 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 4)
-   * - ``hsb_mshr_checker.c_obq_wb_ahead_two``
-     - a snoop line leaves the outbound queue after exactly two write-back
-       beats passed it, the most that ``a_obq_wb_ahead`` allows
-     - not measured
    * - ``hsb_l1_checker.c_fill_without_buffer``
      - a fill with no write-back buffer that takes a clean or invalid way
      - 1,792
@@ -2050,6 +2244,46 @@ been measured.
    * - ``hsb_cfg_checker.c_walk_done``
      - a change with a way walk completed
      - 86
+   * - ``hsb_cfg_checker.c_commit_before_cap``
+     - a COMMIT write refused because RANK_CAP has not been written since
+       reset (DR17)
+     - 13 (``dr17_commit_before_cap``)
+   * - ``hsb_cfg_checker.c_walked_before_drained``
+     - a change whose walk has finished while its old epoch still drains
+     - 11,703 (``dr18_dr19_change_time_2``)
+   * - ``hsb_cfg_checker.c_drained_before_walked``
+     - a change whose old epoch has drained while its walk still runs
+     - 442 (``dr18_dr19_change_time_2``)
+   * - ``hsb_l1_checker.c_walk_exception_fill``
+     - a fill places a line in the way being disabled (DR15)
+     - 1 (``dr15_exception_fill``)
+   * - ``hsb_l1_checker.c_walk_pass_over``
+     - the walk passes over a set before its step, or a walk step passes
+       over its line in M1
+     - 27 (``dr18_dr19_change_time_2``)
+   * - ``hsb_l1_checker.c_walk_revisit``
+     - a walk step after the drain on a set marked for a revisit
+     - 28 (``dr18_dr19_change_time_2``)
+   * - ``hsb_mshr_checker.c_fill_buffer_during_walk``
+     - a fill reserves a write-back buffer while the walk claims the buffers
+     - 25 (``dr18_dr19_change_time_2``)
+   * - ``hsb_mshr_checker.c_fill_buffer_of_walk_share``
+     - the same with a buffer of the walk's share
+     - 2 (``dr18_dr19_change_time_2``)
+   * - ``hsb_mshr_checker.c_obq_wb_ahead_two``
+     - a snoop line leaves the outbound queue after exactly two write-back
+       beats passed it, the most that ``a_obq_wb_ahead`` allows
+     - 11 (``dr18_dr19_change_time_2``)
+   * - ``hsb_snp_answer_checker.c_answer_with_data``
+     - the last data beat of a snoop answer is taken
+     - 4,318 (``dr18_dr19_change_time_2``)
+   * - ``hsb_snp_answer_checker.c_answer_data_held``
+     - a snoop data beat refused on ``m_wdat``
+     - 3,651 (``dr18_dr19_change_time_2``)
+   * - ``hsb_snp_answer_checker.c_answer_ends_on_beat``
+     - an answer that ends on its last data beat, after its response has
+       left
+     - 4,097 (``dr18_dr19_change_time_2``)
 
 Known misses
 ~~~~~~~~~~~~
