@@ -1358,11 +1358,12 @@ on ``grp_one_group`` from an unreachable state. A full proof needs a
 strengthening invariant over the sequencer and the pipeline model of the
 wrapper, which is not written.
 
-Every proof passed. Before the hsb_mshr and keep proofs were added,
-``make formal JOBS=4`` took 1 min 48 s on a shared machine. The longest
-proof, the rank rule of hsb_sb, took 107 s of it, the hsb_l1 lock proof 40 s
-and the hsb_snp proof 7 s. The hsb_mshr proof takes 140 s and the keep proof
-19 s.
+Every proof passed in the ``make formal`` of the ``.ci/run`` that the README
+describes, where the 14 proofs took about 3 minutes with ``JOBS=4``. Before
+the hsb_mshr and keep proofs were added, ``make formal JOBS=4`` took 108 s on
+a shared machine. The longest proof, the rank rule of hsb_sb, took 107 s of
+it, the hsb_l1 lock proof 40 s and the hsb_snp proof 7 s. The hsb_mshr proof
+takes 140 s and the keep proof 19 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -2301,6 +2302,38 @@ Coverage makes the large top-level build take about twice the compile time
 and its tests about a sixth longer. ``make coverage`` itself only merges and
 reads the data, in well under a minute.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the test that the row names against it: a unit testbench
+(``sb`` or ``grp``), named top-level tests of the large build, or an eqy
+proof. The notes in ``dv/mutants`` give the draw, the run and the two
+waivers. The table holds 30 rows, 15 in control logic and 15 in data logic:
+six in hsb_sq, five in hsb_sb, four in hsb_grp, five in hsb_l1, six in
+hsb_mshr, two in hsb_snp and two in hsb_cfg. No row falls in hsb_fwd, which
+holds 33 of the 1,336 lines that the draw can pick. ``commit_counter``,
+``refill_after_group`` and ``snoop_after_group`` were written for rows that
+no other test caught (M15 and M13), and the rows now name
+``commit_counter`` and ``snoop_after_group``.
+
+In the ``.ci/run`` that the README describes, ``make mutants`` passed on every
+row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - rows
+   * - killed by the named test
+     - 26
+   * - proved equivalent with eqy (M11 at reduced ``hsb_sb`` sizes, M26)
+     - 2
+   * - waived, equivalent at the ports by reading (M12, M28)
+     - 2
+   * - survived
+     - 0
+
 Not covered
 -----------
 
@@ -2315,6 +2348,7 @@ Not covered
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
 * The RTL points listed as not reached under Coverage.
+* A mutant in hsb_fwd, where the draw placed no row.
 * Functional coverage beyond the counters printed in each log.
 * A full proof of hsb_grp, whose proofs are bounded, and a proof of the
   answer time of a parked snoop after the unlock.
