@@ -260,8 +260,9 @@ Properties
    * - deadlock freedom
      - every block has a finite number of operations, so every run ends; the
        only end state allowed is quiet (no group, request, write-back or
-       snoop open), and any other state without a move is reported as a
-       deadlock
+       snoop open), and any other state in which no rule is enabled is
+       reported as a deadlock (rumur's ``stuck`` detection, which does not
+       report a state whose enabled rules all leave it unchanged)
 
 Results
 ~~~~~~~
@@ -805,19 +806,23 @@ two outside events, each of which can still arrive one cycle apart.
 Test cases from the counterexamples
 -----------------------------------
 
-Each case is a directed test for the four-block testbench. A case marked
-"model" was found by a model run in its configuration, a case marked
-"analysis" is the scenario that the rule prevents, written down while
-modelling but not reached by a model run within the time limit.
+Each case is a scenario for the four-block testbench. A case marked "model"
+was found by a model run in its configuration, a case marked "analysis" is
+the scenario that the rule prevents, written down while modelling but not
+reached by a model run within the time limit. The last column names the
+top-level test that sets up the case. A case without one is reached, if at
+all, only by the random, reconfiguration and stress tests, and the checkers
+named there are what would catch it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 12 50 30
+   :widths: 7 10 44 24 15
 
    * - case
      - source
      - scenario
      - expected
+     - test
    * - P1
      - model
      - Home filter with S sets and 2 ways. Lines X, Y = X + 2S and Z = X + S
@@ -831,6 +836,7 @@ modelling but not reached by a model run within the time limit.
        RANK_CAP = log2(S), as the interface specification requires, X, Y and
        Z share one rank, the groups are split by the SB, and every store
        becomes visible.
+     - ``filter_set_cap`` to ``_3``, at the correct cap only
    * - P2
      - analysis
      - Blocks A and B. A's last ordered fill left dirty line V in its
@@ -843,6 +849,7 @@ modelling but not reached by a model run within the time limit.
      - No ordered request leaves a block while its reserved buffer is busy
        (checker on the request channel), both groups complete, V and W hold
        the groups' data, both write-backs arrive cancelled.
+     - ``wb_reserved_cross``
    * - P3
      - model
      - Blocks A and B use lines of one L1 set, and both hold every way of
@@ -858,6 +865,7 @@ modelling but not reached by a model run within the time limit.
        both loads return the data written last, both CompAcks arrive, the
        go-aheads follow and both write-backs arrive cancelled. Under the
        old rule both fills wait for a buffer and the blocks hang.
+     - ``fill_no_wb_buffer``
    * - P4
      - model
      - Block A commits a group {X, Y} while it holds X in S and has a
@@ -868,6 +876,7 @@ modelling but not reached by a model run within the time limit.
      - A locks X in the way that holds it, holds X in one way only, sends
        one CompAck and completes the group. Other blocks then read the
        group's values of X and Y.
+     - none (rule 6 keeps the RTL out of this case)
    * - P5
      - analysis
      - Block A's load of X misses, and its ReadShared leaves only after A's
@@ -876,6 +885,7 @@ modelling but not reached by a model run within the time limit.
        A.
      - A keeps its M copy, the load returns the group's value, no second
        copy of X appears, and X's later write-back carries the group's data.
+     - ``fill_line_present``
    * - M1
      - model
      - One block, one set. A load miss to line A is granted; its fill
@@ -884,6 +894,7 @@ modelling but not reached by a model run within the time limit.
      - The snoop enters M0 no earlier than cycle t + 2 (checker: no
        operation enters in the cycle after a fill) and is answered from the
        state after the fill. The block answers SnpResp I for B and keeps A.
+     - none (``a_fill_two_slots`` in the L1 checker)
    * - M2
      - analysis
      - One block holds a group with line X locked. A SnpUnique to X is timed
@@ -892,6 +903,7 @@ modelling but not reached by a model run within the time limit.
      - The snoop is parked and replayed at once after the unlock and answered
        SnpRespData I with the group's data. The second group's lock phase
        starts only after that answer.
+     - none
    * - M3
      - analysis
      - A fill evicts dirty line V in cycle t. A SnpUnique to V reaches M1 in
@@ -899,6 +911,8 @@ modelling but not reached by a model run within the time limit.
        buffer.
      - SnpRespData I with V's data, followed by the write-back of V marked
        cancelled.
+     - none, and the coverage run did not reach the buffer taken before
+       its data
    * - M4
      - analysis
      - A lock op fails on a line while the same block's prefetch of that line
@@ -907,6 +921,7 @@ modelling but not reached by a model run within the time limit.
      - At most one transaction per line appears on the request channel, the
        load replays or is answered from the line once the ordered grant has
        installed it, and the group completes.
+     - none
    * - M5
      - model
      - One block. Way 7 of set S holds dirty line B. A load fill of line C
@@ -918,6 +933,8 @@ modelling but not reached by a model run within the time limit.
        a buffer is free. Both snoops are answered within 12 cycles, A with
        SnpRespData I from the buffer, the write-back of A arrives cancelled,
        then the walk writes back B and the change reports done.
+     - none directed; ``dr9_walk_snoops`` and ``snoop_behind_writeback``
+       make walk steps wait for a buffer (``c_walk_waits_for_buffer``)
    * - M6
      - model
      - Large build, RANK_CAP 1024, all ways enabled. A hart commits stores to
@@ -928,6 +945,7 @@ modelling but not reached by a model run within the time limit.
      - The grant installs the eighth line locked in way 7, the group
        completes, the set is revisited after DRAINED, and at done way 7
        holds no valid line. Other harts then read the group's values.
+     - ``dr15_exception_fill``
    * - M7
      - model
      - A group holds line X locked in way 7 and waits for the ordered grant
@@ -936,6 +954,7 @@ modelling but not reached by a model run within the time limit.
      - The walk passes over X. X is not evicted, downgraded or supplied
        while locked, the group completes, the revisit writes X back after
        DRAINED, and way 7 is empty at done.
+     - ``way_disable_locked``
    * - M8
      - model
      - Line X of the head group is prefetched into way 7 and not yet
@@ -943,18 +962,21 @@ modelling but not reached by a model run within the time limit.
        before the group's lock op on X.
      - The walk passes over X, the lock op locks X in way 7, the revisit
        writes X back after DRAINED, and way 7 is empty at done.
+     - none
    * - M9
      - model
      - As M6, but the home holds the eighth line's grant until the walk has
        visited the set (WALKED may still be low).
      - The grant installs the line in way 7 behind the walk, the set is
        revisited after DRAINED, and way 7 is empty at done.
+     - ``dr15_exception_fill``
    * - M10
      - model
      - As M9, with every other line of way 7 invalid, so that WALKED rises
        while the eighth line's grant is still held.
      - Done is not set before DRAINED. It follows the revisit of the set,
        and way 7 is empty at done.
+     - ``dr15_exception_fill``
    * - M11
      - model
      - A group {X, Y}, X of lower rank and held in S in way 7, Y owned in
@@ -965,6 +987,7 @@ modelling but not reached by a model run within the time limit.
      - X is installed locked in one of ways 0 to 6, never in way 7, and the
        group completes. The assertion on fills into the disabled way does
        not fire.
+     - none
    * - M12
      - model
      - Way 7 of set S holds dirty line Z. Firmware disables way 7 with an
@@ -974,3 +997,4 @@ modelling but not reached by a model run within the time limit.
      - The walk writes Z back on its first pass or on the revisit, done
        follows, and the group then locks Z in another way after its ordered
        fill.
+     - none
