@@ -756,13 +756,13 @@ to 36. It was therefore cut again to two lines of rank 0 (addresses 0 and 2)
 and one filter way per set. When all three blocks run groups, two of them
 start from the same line, and a filter set never holds two entries, so no
 passing configuration of ``make model`` checks the choice of the entry that a
-back-invalidation takes. It is checked with three blocks only by the hand
-runs at four lines and two filter ways (see the results). Write-back races are checked only
-with two blocks (dirty start), so a three-block cycle through write-back
-buffers would be missed. The race and dirty-start configurations use two
-blocks, so they show no three-block cycle either. A group together with a
-load miss on one block is checked only by the hand run that did not finish
-(see the results), which is the largest gap the cuts leave.
+back-invalidation takes. It is checked with three blocks only by the hand runs
+at four lines and two filter ways (see the results). Write-back races are
+checked only with two blocks (dirty start), so a three-block cycle through
+write-back buffers would be missed. The race and dirty-start configurations
+use two blocks, so they show no three-block cycle either. A group together
+with a load miss on one block is checked only by the hand run that did not
+finish (see the results), which is the largest gap the cuts leave.
 
 The four-rank configuration keeps the cuts of the main configuration. Each
 block runs one operation, loads only address 0 and never evicts a dirty line,
@@ -788,8 +788,8 @@ and fills for a next group, are not checked, and it has no prefetch issued
 again after a failed lock, so the exception fill is reached only by ordered
 fills. There is one change per run with one epoch change, so back-to-back
 changes, the limit of two live epochs and the epoch tag are not checked, and
-neither are the change-time budget or the STATUS fields. With one operation a run,
-a load miss never overlaps a group. A load fill that takes the way being
+neither are the change-time budget or the STATUS fields. With one operation a
+run, a load miss never overlaps a group. A load fill that takes the way being
 disabled while an old-epoch group holds way 0 locked (the rule without its
 old-epoch condition) needs a second operation, and that run passed 820,000
 states without an error or the end of the search in the seven minutes it was
@@ -797,11 +797,12 @@ given.
 
 The liveness runs allow at most two snoops a run, and the main liveness run
 one, so a deadlock that needs three snoops in flight at once would be missed
-there. The latency run allows unlimited snoops and checks the parking and overflow
-rules with them, but not progress, and it has no change, so the answer limit
-during a walk is checked only by the hand runs in the results. A home input and a core-side
-input never arrive in the same cycle, which drops only coincidences between
-two outside events, each of which can still arrive one cycle apart.
+there. The latency run allows unlimited snoops and checks the parking and
+overflow rules with them, but not progress, and it has no change, so the
+answer limit during a walk is checked only by the hand runs in the results. A
+home input and a core-side input never arrive in the same cycle, which drops
+only coincidences between two outside events, each of which can still arrive
+one cycle apart.
 
 Test cases from the counterexamples
 -----------------------------------
