@@ -2341,7 +2341,9 @@ Not covered
 * The notices of the way walk line by line, and the invalid lines after a
   reset during a change other than through the reset values.
 * DRAIN_TIMER and WATERMARK values other than their reset values under
-  traffic. Their registers are tested, their effect on sealing is not.
+  traffic at the top level. Their registers are tested there, and their
+  effect on sealing only in ``tb_sb``, which runs drain timers of 19 to 1,000
+  cycles and a watermark of the whole SB against its model.
 * A read of CONTROL, which the register table does not define.
 * The snoop acceptance rule's data-queue threshold, which is not visible at
   the ports.

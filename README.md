@@ -85,17 +85,21 @@ rollback or a central arbiter.
 
 | folder | contents |
 |---|---|
-| `rtl/` | Verilog-2005 sources, `hsb.f` file list, `hsb_defs.vh` encodings, lint waivers |
+| `rtl/` | Verilog-2005 sources, `hsb.f` file list, `hsb_defs.vh` encodings and include files, lint waivers |
 | `dv/checkers/` | bound SystemVerilog checkers |
 | `dv/tb/` | four-hart C++ Verilator testbench, home node and TSO reference |
 | `dv/unit/` | unit testbenches of hsb_sb and hsb_grp |
+| `dv/run_tests.py` | runner that `make test` starts every testbench with |
 | `dv/model/` | Murphi models of the protocol and the maintenance pipeline |
 | `dv/formal/` | SymbiYosys proofs of single units and their wrappers |
 | `dv/coverage/` | coverage report script, exclusions and known misses |
-| `dv/mutants/` | mutant table and its draw and run scripts |
-| `dv/tests/cases/` | test inputs written for this project |
-| `doc/` | interface specification, microarchitecture, protocol models, verification, design review |
+| `dv/mutants/` | mutant table, its notes, eqy proofs and draw and run scripts |
+| `dv/netlist/` | simulation models of the fakeram7 macros and the reset testbench for the gate-level checks |
+| `dv/tests/cases/` | the known-failure list, the only test input written for this project |
+| `syn/` | flow config, SDC, timing and layout scripts and report scripts for `make synth` and `make pnr` |
+| `doc/` | interface specification, microarchitecture, protocol models, verification, layout, design review |
 | `sw/` | register header |
+| `.ci/run` | the CI script |
 
 ## Builds
 
@@ -114,18 +118,31 @@ the same RTL with the overrides in the Makefile (`G_small`).
 
 ## Running
 
-`make lint elab test` is the test command. `.ci/run` installs what it needs,
-runs it, and then runs `make coverage` (line, branch and cover-point coverage
-from the data that the large build's top-level tests leave), `make formal`
-(the SymbiYosys proofs in `dv/formal`) and `make mutants` (every row of
-`dv/mutants/mutants.tsv`, as many rows at once as the machine has
-processors). Outside CI, `make model` runs the Murphi models (`make
-model-ranks` runs the four-rank configuration alone), `make synth`
-synthesizes and times the block with the OpenROAD flow that `FLOW_HOME`
-names, `make pnr` lays out units and submodules one at a time with the same
-flow (`make pnr-report` prints the finished runs), `make netlist-test` runs
-one top-level test with each unit's synthesized netlist in place of its RTL,
-and `make netlist-reset` simulates the small build's whole netlist from X.
+`make lint elab test` is the test command. Every target takes `BUILD` (the
+build folder, `build` by default) and `JOBS` (parallel compile jobs and
+tests, 4 by default). `make test` builds the unit testbenches and the
+top-level testbench of both builds and runs them. A test named in
+`dv/tests/cases/known_failures.txt` is reported as known and not counted.
+One top-level test runs alone as `<BUILD>/top-large/hsb_tb <test>` (or
+`top-small`), and `--list` prints every test.
+
+`.ci/run` installs make, g++, python3, perl and ccache with apt. It does not
+install Verilator, `verilator_coverage`, slang, Yosys, SymbiYosys, yices or
+eqy, and stops at once when one of them is missing (see Known issues). It
+runs `make lint elab` and `make test`, and then `make coverage` (line, branch
+and cover-point coverage from the data that the large build's top-level
+tests leave), `make formal` (the SymbiYosys proofs in `dv/formal`) and `make
+mutants` (every row of `dv/mutants/mutants.tsv`, as many rows at once as the
+machine has processors).
+
+Outside CI, `make model` runs the Murphi models with rumur (the apt package
+`rumur`), and `make model-ranks` runs the four-rank configuration alone.
+`make synth` synthesizes and times the block with the OpenROAD flow that
+`FLOW_HOME` names, `make pnr` lays out units and submodules one at a time
+with the same flow (`make pnr-report` prints the finished runs), `make
+netlist-test` runs one top-level test with each unit's synthesized netlist in
+place of its RTL, and `make netlist-reset` simulates the small build's whole
+netlist from X.
 
 ## Measured results
 
@@ -154,8 +171,9 @@ requirements of the block.
 
 A change is done once the old epoch has drained and the walk has finished,
 with the revisits that follow the drain. In every figure above the drain is
-the longest part (the verification chapter gives the drain, walk, revisit
-and ordered requests of each test).
+the longest part (the verification chapter gives the worst change of each
+kind in each time test, and the drain, walk, revisit and ordered requests of
+each stress test).
 
 The store streams are the top-level tests `throughput_*` and `write_count_*`,
 the copy is `copy_stream_cold`, and the change times come from
@@ -186,9 +204,11 @@ on both builds.
 
 `make mutants` ran the 30 rows of the mutant table on every unit in the
 `.ci/run` of a clean clone described below, with eight jobs and eight rows
-at a time on an eight-processor machine. It passed. Row M21 left the table
-when its line in `hsb_snp` was rewritten with the snoop acceptance rule, and
-a later draw added M34 in `hsb_grp`.
+at a time on an eight-processor machine. It passed. Rows M05, M09 and M20
+left the table because their lines are gone and a second draw added M31 to
+M33. Row M21 left when its line in `hsb_snp` was rewritten with the snoop
+acceptance rule, and a third draw added M34 in `hsb_grp`. No row falls in
+hsb_fwd.
 
 | result | rows |
 |---|---|
@@ -385,8 +405,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   hsb_sb_line stopped in clock tree synthesis: its 512 data inputs go
   through a byte multiplexer straight to flops and missed hold by up to
   50 ps against the 50 ps minimum input delay, and the repair reached the
-  flow's limit of inserted buffers after 1,269 of them. No second attempt
-  has been made. The pin
+  flow's limit of inserted buffers after 1,269 of them. `syn/config.mk` now
+  lets hold repair of that run insert buffers past the flow's limit, and no
+  result of a run with it is recorded yet. The pin
   counts of several submodules (up to 20,174 for hsb_sb_forward) give dies
   at 1 to 8 percent utilization whose run time is not known.
 - `make synth` maps the block with ABC's area script, because the speed
@@ -433,9 +454,14 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   shorter dependence would go unnoticed.
 - Line coverage counts only procedural code, because Verilator puts no line
   point on a continuous assignment.
+- `.ci/run` does not install Verilator, slang, Yosys, SymbiYosys, yices or
+  eqy, and stops when one is missing, because the distribution's packages
+  are older than the tools used here (Verilator 5.032 against 5.052, Yosys
+  0.52 against 0.69 with the slang front end built in). A clean machine
+  needs them on the path first.
 - `.ci/run` passed on a clean clone with no HOME in 25.6 minutes on an
   eight-processor machine that a layout run and a gate-level build shared
-  (the 14 proofs took about 3 minutes and the mutant rows about 12), on the
+  (the 14 proofs took about 3 minutes and `make mutants` about 12), on the
   tree before the last documentation changes. It has not been timed on
   fewer processors.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
@@ -478,7 +504,38 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   share of the write-back buffers are not checked. The 12-cycle snoop answer
   during a change is checked only by hand runs, and to the end only with no
   group in flight. The main configuration of the message model has two lines
-  of rank 0 and one filter way per set.
+  of rank 0 and one filter way per set. The message model has no AMO,
+  reconfiguration, narrow mode or group of more than two lines and checks
+  write-back races with two blocks only, and the pipeline model has one MSHR
+  of each kind, one ordinary write-back buffer and one change a run, so the
+  walk's share of the buffers and back-to-back changes are not checked.
+- The known-failure list names tests, not builds, and a listed test is
+  reported as known whatever made it fail. A failure of any other check in
+  the three stress tests above, or any failure of them on the small build,
+  which meets the limit, would therefore not fail `make test`.
+- Coverage was last measured in detail on the RTL before the L1 error path
+  and the snoop acceptance rule, without the snoop stall tests. `make
+  coverage` passed in the `.ci/run` on the present RTL, but its figures were
+  not kept. The small build and the unit testbenches are not run under
+  coverage, and the RTL points listed as not reached in the verification
+  chapter (among them a snoop that takes a write-back buffer before the
+  victim's data is in it) have no test.
+- Not covered by any test: a repartition of the snoop filter within the
+  firmware procedure, the notices of the way walk line by line, the effect
+  of DRAIN_TIMER and WATERMARK values other than their reset values at the
+  top level (the hsb_sb testbench runs other values), the data-queue
+  threshold of the snoop acceptance rule, and a check that a load
+  replayed for a notice was in flight at the notice. Functional coverage is
+  the cover points and the counters of each log.
+- Of the protocol models' counterexample cases, P4, M1 to M4, M8, M11 and M12
+  have no directed test, so only the random, reconfiguration and stress
+  tests and the checkers can reach them.
+- No mutant row falls in hsb_fwd, because the draws took their lines from
+  every unit together and hsb_fwd holds 33 of the 1,336 candidate lines.
+- `make netlist-reset` and the gate-level runs of hsb_fwd, hsb_grp, hsb_sq and
+  hsb_sb were made on the RTL before the snoop acceptance rule and the L1
+  error path. Those changes left the four units alone, but the whole-block
+  netlist of the reset check has not been simulated again.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
   is repeated between the top-level test files.
 - The TSO checker leaves out of the coherence order a store that became
