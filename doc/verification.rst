@@ -163,12 +163,14 @@ Firmware
 ~~~~~~~~
 
 After every reset each block's APB sequencer reads ID and BUILD, checks that
-STATUS shows narrow mode, checks that a WAY_ENABLE write is refused, writes
-RANK_CAP with the log2 of the smaller of ``L1_SETS x L1_WAYS`` and the snoop
-filter's sets, checks the effective modulus in STATUS, writes CONTROL.COMMIT
-and checks that narrow mode has ended and that a later RANK_CAP write is
-refused. A narrow-mode test leaves out the commit, and a mode test then
-writes MODE and reads it back. Cores start once the firmware of every block
+STATUS shows narrow mode and no error, writes RANK_CAP with the log2 of the
+smaller of ``L1_SETS x L1_WAYS`` and the snoop filter's sets, reads STATUS
+until the change is done, reads RANK_CAP back, checks the effective modulus,
+done and narrow mode in STATUS, writes CONTROL.COMMIT and checks that narrow
+mode has ended. A narrow-mode test leaves out the commit, and a mode test
+then writes MODE and reads it back. Refused register writes are checked by
+the register tests, ``dr6_firmware_cap`` and ``dr17_commit_before_cap``, not
+at every boot. Cores start once the firmware of every block
 is done. The register tests replace this sequence with their own.
 
 Reference model and checks
@@ -409,7 +411,9 @@ reported as known and not counted.
      - both
    * - ``dr6_firmware_cap``
      - random traffic, one block reset alone; its firmware checks narrow mode
-       until COMMIT, the refused cap and way writes and the modulus in STATUS
+       until COMMIT, the reset values of WAY_ENABLE and EPOCH, a refused
+       RANK_CAP write below the range, the new epoch and the modulus in
+       STATUS
      - both
    * - ``dr7_reset_parked``
      - a block with parked snoops is reset four times, with a store and a
@@ -525,9 +529,10 @@ reported as known and not counted.
    * - ``apb_errors``
      - reset value of every register, then every refused access of the
        register table with a read-back showing that nothing changed, accepted
-       writes at the limits, RANK_CAP refused after COMMIT, and STATUS bit 3
-       set by an injected go-ahead for an idle write-back buffer and cleared
-       only by a write of 1
+       writes at the limits, the epoch after each accepted change, and after
+       COMMIT a rewrite of RANK_CAP that runs a change without narrow mode.
+       STATUS bit 3 must be set by an injected go-ahead for an idle
+       write-back buffer and cleared only by a write of 1
      - both
    * - ``apb_reset``
      - reset values at power-on and after a block reset in mid-traffic, with
