@@ -1108,9 +1108,9 @@ lane 0. Every mismatch and every failed assertion fails the case.
      - the stores P, Q, P, R, Q with P and R of one rank (DR1). Only the
        second P merges, and no drained group holds both P and R
    * - ``same_line_one_cycle``
-     - two stores to one line in one cycle. The second merges into the entry
-       that the first creates, a search sees the younger bytes, and one line
-       drains
+     - two stores to one line in one cycle (in two cycles on the one lane of
+       the small build). The second merges into the entry that the first
+       creates, a search sees the younger bytes, and one line drains
    * - ``four_line_stream``
      - 4,096 8-byte stores cycling over four lines at the reset drain timer
        and watermark. At most one line may drain per eight stores, and the
@@ -1121,8 +1121,8 @@ lane 0. Every mismatch and every failed assertion fails the case.
        four stores, and groups must average at least two lines
    * - ``random_none_11`` to ``_13``, ``random_youngest_11`` to ``_13``,
        ``random_groups_11`` to ``_13``, ``random_narrow_11`` to ``_13``
-     - random stores, fences and AMOs on every lane over ten lines and four
-       lines that tie with them in rank, with random seal requests, searches
+     - random stores of every size, fences and AMOs on every lane over ten
+       lines and four lines that tie with them in rank, with random seal requests, searches
        and done delays, in each mode (``narrow`` is group mode in narrow
        mode), at a modulus of 256 and seeds 11 to 13
    * - ``random_groups_rank4_11`` to ``_13``
