@@ -399,7 +399,7 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - Layout: the runs in the Place and route table pass. The other submodule
   runs of hsb_sb, hsb_l1 and hsb_mshr, the run of hsb_grp at 16 SB entries
   and the runs of hsb_mshr and hsb_mshr_obq at their new queue depth have
-  not finished (`doc/layout.rst` lists them with their sizes, about 390,000
+  not finished (the layout chapter lists them with their sizes, about 390,000
   cells in all, more than ten hours of runs on this machine), and hsb_snp
   has not been laid out again since its RTL changed. The first run of
   hsb_sb_line stopped in clock tree synthesis: its 512 data inputs go
@@ -507,8 +507,8 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   of rank 0 and one filter way per set. The message model has no AMO,
   reconfiguration, narrow mode or group of more than two lines and checks
   write-back races with two blocks only, and the pipeline model has one MSHR
-  of each kind, one ordinary write-back buffer and one change a run, so the
-  walk's share of the buffers and back-to-back changes are not checked.
+  of each kind and one change a run, so back-to-back changes are not
+  checked.
 - The known-failure list names tests, not builds, and a listed test is
   reported as known whatever made it fail. A failure of any other check in
   the three stress tests above, or any failure of them on the small build,
