@@ -2216,7 +2216,8 @@ testbench (``hsb_tb <test>``) and are given with the test.
      - a load fill into a set whose enabled ways are all locked
      - 10 (``fill_all_locked`` 6, ``fill_all_locked_one_way`` 4)
    * - ``hsb_l1_checker.c_fill_without_buffer``
-     - a fill with no write-back buffer that takes a clean or invalid way
+     - an ordinary fill in M1 without a write-back buffer, which must take a
+       clean or invalid way or leave without allocating
      - 1,792
    * - ``hsb_l1_checker.c_dataless_pinned``
      - a dataless grant to a pinned way (DR4)
