@@ -10,7 +10,8 @@ testbench and the model are written from the interface specification alone,
 and where they disagree with the design the specification decides.
 
 The bound SystemVerilog checkers in ``dv/checkers`` are compiled into every
-build and run with ``--assert``. A failed design assertion fails the test.
+top-level build, and each unit testbench takes its unit's checker. All run
+with ``--assert``, and a failed design assertion fails the test.
 
 Harness
 -------
