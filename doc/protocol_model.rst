@@ -35,7 +35,10 @@ with "out of memory" and a non-zero exit, so it fails.
 
 Every rule that the design rejected stays in the model as a switch whose
 default is the rule that the design uses. ``make model`` runs the rejected
-rule only in the counterexample configurations.
+rule only in the counterexample configurations. It never runs the other
+value of ``ORDERED_NEEDS_FREE_RESERVED_BUFFER``, ``PARK_SEES_UNLOCK``,
+``EXCEPTION_NEEDS_OLD_EPOCH`` or ``EXCEPTION_NEEDS_FULL_SET``, whose rejected
+rules rest on analysis and on the hand runs given below.
 
 .. list-table:: Switches of the models
    :header-rows: 1
