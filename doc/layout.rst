@@ -239,6 +239,16 @@ clock of the same period. The SDC has no timing exception.
 unbuffered fanout of every control register until placement builds its
 buffer tree. The layout stages time ``rst`` as any other input.
 
+The port delays refer to the clock at its source, while a flop of a run
+sees the clock after the tree that clock tree synthesis builds (from about
+60 ps in the smallest runs to about 360 ps in ``l1_tags``). Every path from
+an input port to a flop or macro therefore needs hold buffers for about the
+latency of the tree less the 50 ps of minimum input delay. The resizer of the
+flow stops at a cap of inserted buffers (20 percent of the cells), and runs
+with many such ports need more, so ``syn/hold_repair.tcl`` raises the cap to
+100 percent before clock tree synthesis and global routing of every run.
+The clock, the port delays and the slack margins are unchanged.
+
 Pass criteria
 -------------
 
@@ -382,14 +392,16 @@ stopped at pin placement, because its 1,600 pins need 153.6 um of die edge
 and a die at 40 percent utilization has 149.1 um. The utilization above is
 that of the placed cells after the flow's repairs.
 
-The ``sb_line`` run stopped in clock tree synthesis. Each of its 512 data
-bits goes from an input port through a byte-write multiplexer to a flop, and
-with the minimum input delay of 50 ps every one of those paths missed hold
-by up to 50 ps once the clock tree was in place. The repair inserted 1,269
-hold buffers and then reached the flow's limit on inserted buffers (RSZ-0060).
-In the block the data comes from flops on the same clock tree, so the
-constraint rather than the logic sets this figure, but no change to the
-constraint or the run has been tried yet.
+The first ``sb_line`` run stopped in clock tree synthesis. Each of its 512
+data bits goes from an input port through a byte-write multiplexer to a
+flop, and every one of those paths missed hold by up to 50 ps once the clock
+tree was in place. The repair reached the default cap on inserted buffers
+(RSZ-0060) after 1,269 of them. The second run, with the cap raised, passes
+with 2,483 hold buffers inserted in clock tree synthesis. The first
+``l1_tags`` run stopped in the same way after 3,360 hold buffers: its input
+ports feed the write data of 15 tag macros and the lookup registers, whose
+clock arrives 230 to 360 ps after the source, and 1,058 endpoints missed hold
+by up to 309 ps.
 
 The other runs of the table above have not finished, so ``make pnr`` has not
 passed for the block.
