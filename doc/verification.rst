@@ -322,7 +322,12 @@ Every test has a fixed seed and runs from random initial state with
 ``+verilator+rand+reset+2``. Each prints one PASS or FAIL line with its
 reason, and the runner ends with the line ``N passed, N failed``. A test
 named in ``dv/tests/cases/known_failures.txt``, with a reason on its line, is
-reported as known and not counted.
+reported as known and not counted. A line may name a build after the test
+(``large`` or ``small``) and then holds only for that build. A reason that
+starts with ``change-time:`` covers only the stress tests' final check of
+the worst change, which runs after every other check of the test, and one
+that starts with ``snoop-answer:`` only a late snoop answer in a test that
+passed otherwise. Any other failure of a listed test fails.
 
 .. list-table::
    :header-rows: 1

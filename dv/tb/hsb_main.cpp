@@ -23,6 +23,13 @@ namespace {
 
 constexpr uint64_t kSnoopAnswerLimit = 12;
 const std::string kAnswerOnlyTag = "snoop-answer:";
+const std::string kChangeTimeTag = "change-time:";
+
+#ifdef HSB_SMALL_BUILD
+const std::string kBuildName = "small";
+#else
+const std::string kBuildName = "large";
+#endif
 
 struct Running {
   pid_t pid;
@@ -101,13 +108,35 @@ std::map<std::string, std::string> read_known(const std::string& path) {
     std::istringstream fields(line);
     std::string name;
     fields >> name;
+    std::string build;
+    std::streampos after_name = fields.tellg();
+    fields >> build;
+    if (build != "large" && build != "small") {
+      build.clear();
+      fields.clear();
+      fields.seekg(after_name);
+    }
     std::string reason;
     std::getline(fields, reason);
     size_t start = reason.find_first_not_of(" \t");
     reason = start == std::string::npos ? "" : reason.substr(start);
+    // an entry that names a build holds only for that build
+    if (!build.empty() && build != kBuildName) continue;
     if (!name.empty() && !reason.empty()) known[name] = reason;
   }
   return known;
+}
+
+// A tagged entry covers one kind of failure only. A change-time failure is the stress
+// tests' final check of the worst change, which runs only when nothing failed before it.
+bool known_covers(const std::string& reason, const std::string& detail, bool answer_only) {
+  if (reason.rfind(kAnswerOnlyTag, 0) == 0) return answer_only;
+  if (reason.rfind(kChangeTimeTag, 0) == 0) {
+    size_t colon = detail.find(": ");
+    return !answer_only && detail.rfind("cycle ", 0) == 0 && colon != std::string::npos &&
+           detail.compare(colon + 2, 13, "worst change ") == 0;
+  }
+  return true;
 }
 
 }  // namespace
@@ -206,13 +235,13 @@ int main(int argc, char** argv) {
     if (pass) {
       passed++;
       std::cout << "PASS " << run.name << " (seed " << run.seed << "): " << detail << std::endl;
-    } else if (known.count(run.name) && (answer_only || known[run.name].rfind(kAnswerOnlyTag, 0) != 0)) {
+    } else if (known.count(run.name) && known_covers(known[run.name], detail, answer_only)) {
       known_failed++;
       std::cout << "KNOWN " << run.name << " (seed " << run.seed << "): " << detail << " [known: " << known[run.name] << "]"
                 << std::endl;
     } else {
       failed++;
-      std::string note = known.count(run.name) ? " [known for its snoop answer figure only]" : "";
+      std::string note = known.count(run.name) ? " [known only for: " + known[run.name] + "]" : "";
       std::cout << "FAIL " << run.name << " (seed " << run.seed << "): " << detail << note << std::endl;
     }
   };

@@ -124,7 +124,9 @@ the same RTL with the overrides in the Makefile (`G_small`).
 build folder, `build` by default) and `JOBS` (parallel compile jobs and
 tests, 4 by default). `make test` builds the unit testbenches and the
 top-level testbench of both builds and runs them. A test named in
-`dv/tests/cases/known_failures.txt` is reported as known and not counted.
+`dv/tests/cases/known_failures.txt` is reported as known and not counted,
+only on the build that its line names and, where its reason carries a tag
+(`change-time:`, `snoop-answer:`), only for that kind of failure.
 One top-level test runs alone as `<BUILD>/top-large/hsb_tb <test>` (or
 `top-small`), and `--list` prints every test.
 
@@ -511,10 +513,6 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   write-back races with two blocks only, and the pipeline model has one MSHR
   of each kind and one change a run, so back-to-back changes are not
   checked.
-- The known-failure list names tests, not builds, and a listed test is
-  reported as known whatever made it fail. A failure of any other check in
-  the three stress tests above, or any failure of them on the small build,
-  which meets the limit, would therefore not fail `make test`.
 - Coverage was last measured in detail on the RTL before the L1 error path
   and the snoop acceptance rule, without the snoop stall tests. `make
   coverage` passed in the `.ci/run` on the present RTL, but its figures were
