@@ -389,13 +389,20 @@ module hsb_mshr #(
   wire rdat_hit = rdat_fire && rdat_is_mshr
       && entry_grant[rdat_mshr]
       && (m_rdat_last == entry_beat[rdat_mshr]);
+  wire [KIND_BITS-1:0] rdat_kind = entry_kind[rdat_mshr*KIND_BITS+:KIND_BITS];
+
+  // Only a ReadShared may be granted S. Any other grant in S sets the error and is still
+  // installed, an ordered one in E and a prefetch in S, so that its MSHR closes.
+  wire rdat_state_error = rdat_hit && m_rdat_last && (m_rdat_state != `HSB_GRANT_E)
+      && (rdat_kind != `HSB_REQ_READ_SHARED);
 
   reg err_reg;
   always @(posedge clk) begin
     if (rst) begin
       err_reg <= 1'b0;
     end else begin
-      err_reg <= (rsp_fire && !rsp_grant && !rsp_nack && !rsp_go) || (rdat_fire && !rdat_hit);
+      err_reg <= (rsp_fire && !rsp_grant && !rsp_nack && !rsp_go) || (rdat_fire && !rdat_hit)
+          || rdat_state_error;
     end
   end
 
