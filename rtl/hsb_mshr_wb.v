@@ -60,7 +60,12 @@ module hsb_mshr_wb #(
   localparam INDEX_BITS = $clog2(WB_BUFFERS);
   localparam STATE_BITS = 3;
   localparam [INDEX_BITS-1:0] RESERVED_INDEX = {INDEX_BITS{1'b1}};
-  localparam [SNOOP_ID_BITS-1:0] ID_BASE = MSHRS[SNOOP_ID_BITS-1:0];
+  localparam ID_BITS = $clog2(MSHRS + WB_BUFFERS);
+  localparam [ID_BITS-1:0] ID_BASE = MSHRS[ID_BITS-1:0];
+
+  // A write-back's transaction id leaves on the snoop id field. With a SNOOP_ID_BITS too narrow
+  // for the last buffer's id, this padding has a negative width and the design does not elaborate.
+  localparam PAD_BITS = SNOOP_ID_BITS - ID_BITS;
 
   // buffer states
   localparam [STATE_BITS-1:0] ST_FREE = 3'd0;
@@ -157,8 +162,10 @@ module hsb_mshr_wb #(
     end
   end
 
+  wire [ID_BITS-1:0] sending_txn = ID_BASE + {{(ID_BITS - INDEX_BITS) {1'b0}}, sending_index_reg};
+
   assign send_valid  = sending_reg;
-  assign send_id     = ID_BASE + {{(SNOOP_ID_BITS - INDEX_BITS) {1'b0}}, sending_index_reg};
+  assign send_id     = {{PAD_BITS{1'b0}}, sending_txn};
   assign send_cancel = taken_reg[sending_index_reg];
   assign send_data   = data_reg[sending_index_reg*`HSB_LINE_DATA_BITS+:`HSB_LINE_DATA_BITS];
 
@@ -166,6 +173,8 @@ module hsb_mshr_wb #(
   generate
     for (k = 0; k < WB_BUFFERS; k = k + 1) begin : g_buffer
       localparam [INDEX_BITS-1:0] INDEX = k;
+      localparam integer TXN_NUMBER = MSHRS + k;
+      localparam [ID_BITS-1:0] TXN = TXN_NUMBER[ID_BITS-1:0];
       wire [STATE_BITS-1:0] state = state_reg[k*STATE_BITS+:STATE_BITS];
       wire reserve = (reserve_valid && (reserve_index == INDEX))
           || (walk_hold_valid && (walk_hold_index == INDEX))
@@ -177,8 +186,7 @@ module hsb_mshr_wb #(
       wire data_in = victim_data_valid && (victim_data_index == INDEX);
       wire take = take_valid && (take_index == INDEX);
       wire sent = sending_reg && send_done && (sending_index_reg == INDEX);
-      wire ended = end_valid
-          && (end_id == ID_BASE + {{(SNOOP_ID_BITS - INDEX_BITS) {1'b0}}, INDEX});
+      wire ended = end_valid && (end_id == {{PAD_BITS{1'b0}}, TXN});
 
       assign buffer_free[k] = state == ST_FREE;
       assign buffer_active[k] = (state == ST_VICTIM) || (state == ST_WAIT_GO) || (state == ST_SEND)
