@@ -79,10 +79,10 @@ Only the two builds are verified, and the RTL relies on these relations
 between the parameters:
 
 * ``GROUP_LINES`` is smaller than ``SB_ENTRIES``, ``SNOOP_ID_BITS`` is at most
-  8, and ``TXN_ID_BITS`` can hold ``MSHRS+WB_BUFFERS-1``, or the RTL does not
-  elaborate.
-* ``SNOOP_ID_BITS`` can also hold ``MSHRS+WB_BUFFERS-1``, because a
-  write-back's transaction id is sent on ``m_wdat_id``. Nothing checks this.
+  8, and both ``TXN_ID_BITS`` and ``SNOOP_ID_BITS`` can hold
+  ``MSHRS+WB_BUFFERS-1``, or the RTL does not elaborate. ``SNOOP_ID_BITS``
+  must hold it because a write-back's transaction id is sent on
+  ``m_wdat_id``.
 * ``SQ_ENTRIES``, ``SB_ENTRIES``, ``L1_SETS``, ``L1_WAYS``, ``MSHRS`` and
   ``WB_BUFFERS`` are powers of two, ``MSHRS`` is a multiple of
   ``WB_BUFFERS``, and ``LOAD_PORTS`` and ``COMMIT_WIDTH`` are 1 or 2.
@@ -555,7 +555,7 @@ both are high, and a raised valid with its payload stays until the transfer.
    * - ``m_rdat_state``
      - 1
      - in
-     - granted state, 0 S, 1 E
+     - granted state, 0 S, 1 E, read on the second beat
    * - ``m_rdat_last``
      - 1
      - in
@@ -1280,8 +1280,9 @@ Errors
 ------
 
 The protocol errors of the L2 side below set STATUS bit 3, and the offending
-transfer is dropped. A dropped snoop gets no response. Violations of the
-core-side contract are caught only by the assertions of the testbench.
+transfer is dropped, except a data grant in S (described after the table). A
+dropped snoop gets no response. Violations of the core-side contract are
+caught only by the assertions of the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -1296,10 +1297,21 @@ core-side contract are caught only by the assertions of the testbench.
        has started or has a beat in the same cycle
    * - ``m_rdat``
      - the id names no MSHR waiting for a grant; ``m_rdat_last`` is high on
-       the first beat of a grant or low on the second
+       the first beat of a grant or low on the second; ``m_rdat_state`` is 0
+       (S) on the second beat of a grant to a ReadUnique, an Upgrade or a
+       ReadUniquePrefetch
    * - ``m_snp``
      - a snoop to a line that has a snoop parked or waiting to replay; a
        snoop that would park while every parking slot is busy
+
+A data grant in S to any request other than ReadShared is not dropped, so the
+MSHR that waits for it still closes. The block installs the line as it
+installs every grant to that request and sends CompAck. An ordered ReadUnique
+or Upgrade installs its line locked in E, as if the grant had been E. A
+ReadUniquePrefetch installs its line in S, which a later lock op finds not
+owned, as it finds any line held in S. After an ordered grant in S the block
+thus holds in E a line that the L2 side granted in S, and the line stays
+coherent only if the L2 side records the block as its owner.
 
 A data grant never finds its line dirty or locked, because no line is locked
 or written while the block has a request for data open on it. Should one do
