@@ -54,6 +54,8 @@ Harness
      - block resets while snoop or write-back data is owed
    * - ``dv/tb/hsb_fill_keep_tests.cpp``
      - grants that name no open request while the block holds its lines
+   * - ``dv/tb/hsb_grant_state_tests.cpp``
+     - data grants in S to ReadUnique and ReadUniquePrefetch requests
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
 
@@ -560,6 +562,15 @@ reported as known and not counted.
        and a write-back buffer id). STATUS bit 3 must be set, clear on a
        write of 1 and stay clear on the other cores, and the loaded bytes are
        checked by the TSO checker
+     - both
+   * - ``grant_s_ordered``
+     - core 0 builds groups over six shared lines that cores 1 to 3 load
+       and store at random. From cycle 1,500 the home node grants four
+       ReadUnique and four ReadUniquePrefetch requests of core 0 in S and
+       records core 0 as the owner, as for E. STATUS bit 3 of core 0 must be
+       clear before, set after the last such grant, clear on a write of 1 and
+       stay clear on the other cores, and the run must drain with every load
+       checked by the TSO checker as for legal grants
      - both
    * - ``commit_counter``
      - core 0 alone stores to eight owned lines with a fence after every

@@ -559,12 +559,21 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         return;
       }
       [[fallthrough]];
-    case HomeTxn::Type::ReadUnique:
-      send_data(txn.core, txn.id, 1, data, cycle, slow);
+    case HomeTxn::Type::ReadUnique: {
+      bool prefetch = txn.type == HomeTxn::Type::Prefetch;
+      int& shared_left = prefetch ? config.shared_grant_prefetch : config.shared_grant_unique;
+      bool shared = txn.core == config.shared_grant_core && shared_left > 0;
+      if (shared) {
+        shared_left--;
+        (prefetch ? shared_grants_prefetch : shared_grants_unique)++;
+        harness->cover[prefetch ? "ReadUniquePrefetch granted S" : "ReadUnique granted S"]++;
+      }
+      send_data(txn.core, txn.id, shared ? 0 : 1, data, cycle, slow);
       entry.owner = txn.core;
       entry.holders = bit;
       txn.waiting_ack = true;
       break;
+    }
     case HomeTxn::Type::Upgrade:
       if (txn.dataless && (entry.holders & bit)) {
         send_rsp(txn.core, 0, txn.id, cycle, config.upgrade_extra_delay + slow);

@@ -227,6 +227,11 @@ struct HomeConfig {
   double srsp_stretch_rate = 0.0;
   double wdat_stretch_rate = 0.0;
   int stretch_longest = 200;
+  // this many ReadUnique and ReadUniquePrefetch data grants to one core go out in S, which is an
+  // L2 protocol error, while the directory still records the core as the owner
+  int shared_grant_core = -1;
+  int shared_grant_unique = 0;
+  int shared_grant_prefetch = 0;
 };
 
 struct BlockTxn {
@@ -396,6 +401,8 @@ class Home {
   uint64_t back_invalidations = 0;
   uint64_t nacks_forwarded = 0;
   uint64_t upgrades_with_data = 0;
+  uint64_t shared_grants_unique = 0;
+  uint64_t shared_grants_prefetch = 0;
   uint64_t cancelled_writebacks = 0;
   uint64_t requests_waited = 0;
   uint64_t reset_snoops_without_data = 0;

@@ -255,6 +255,7 @@ TestConfig nack_replay_test(const std::string& name, uint64_t seed) {
 }  // namespace
 
 std::vector<TestCase> fill_keep_tests();
+std::vector<TestCase> grant_state_tests();
 
 std::vector<TestCase> all_tests() {
   std::vector<TestCase> tests;
@@ -915,6 +916,7 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : stress_tests()) tests.push_back(test);
   for (TestCase& test : mutant_tests()) tests.push_back(test);
   for (TestCase& test : fill_keep_tests()) tests.push_back(test);
+  for (TestCase& test : grant_state_tests()) tests.push_back(test);
   for (TestCase& test : snoop_stall_tests()) tests.push_back(test);
   for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
   return tests;
