@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it (DR1 to DR14). A second review of
 the plan added the rows R1 to R6, and analysis of the design, its protocol
-models and its random tests later added R7 to R12. The revised
+models and its random tests later added R7 to R12, and a check of the
+specification against the RTL added R13. The revised
 reconfiguration, which starts the way walk at the write of a change, was
 reviewed in the same way and added DR15 to DR19. A review of the landed
 design found that snoop answers ran late while the L2 side held the outbound
@@ -387,3 +388,13 @@ verification chapter); a row whose cover is not yet in the suite says so.
      - top-level ``stress_reconfig_1``, ``_3`` and ``stress_reset_1``
        (small build), ``stress_reconfig_3`` and ``stress_reset_3`` (large
        build) failed without it
+   * - R13
+     - The L2 side answers an ordered ReadUnique with a data grant in S. The
+       fill installs the line locked in E whatever the granted state (and a
+       ReadUniquePrefetch granted S installs S), and no error is raised, so
+       the block holds in E a line that the home node records as shared.
+     - undetected protocol error
+     - A data grant in S to any request other than ReadShared sets STATUS
+       bit 3. The grant is still installed, so its MSHR closes and the block
+       cannot hang on it.
+     - top-level ``grant_s_ordered`` (fails without the check)
