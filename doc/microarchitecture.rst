@@ -353,7 +353,8 @@ granted in the previous cycle), ``l1_ev_lock`` (a lock set, a cycle late),
 ``grp_ev_group`` (a group or AMO unlocked), ``snp_ev_park``, ``snp_ev_nack``,
 and the errors ``mshr_err``, ``snp_err``
 and ``l1_err``. Each error sets the sticky STATUS bit 3. ``mshr_err`` is raised
-for a response or data beat that no transaction waits for, ``snp_err`` for a
+for a response or data beat that no transaction waits for and for a data
+grant in S to any request other than ReadShared, ``snp_err`` for a
 new snoop to a line whose snoop is parked (or a park with no free slot), and
 ``l1_err`` for a data grant that finds its line dirty or locked.
 
