@@ -361,17 +361,17 @@ builds.
      - 12 min
      - 2.8 GB
    * - ``snp``
-     - 9,912
-     - 1,271.0
+     - 10,681
+     - 1,345.4
      - 43.4 %
-     - 822.4
-     - 17.6
-     - 1,190.1
-     - 14.4
+     - 600.7
+     - 21.1
+     - 1,200.1
+     - 19.5
      - 0
      - 0
      - 24 min
-     - 4.0 GB
+     - 4.6 GB
    * - ``sq``
      - 30,521
      - 3,603.4
@@ -384,10 +384,22 @@ builds.
      - 0
      - 120 min
      - 9.9 GB
+   * - ``sb_line``
+     - 8,814
+     - 887.2
+     - 58.4 %
+     - 1,219.3
+     - 12.3
+     - 1,648.6
+     - 25.4
+     - 0
+     - 0
+     - 17 min
+     - 4.4 GB
 
-These runs pass. The ``cfg`` row is the run of the present RTL, with the L1
-error input. The ``snp`` row was laid out before the snoop acceptance rule
-was added to hsb_snp and has not been run again. The first ``fwd`` run
+These runs pass, each on the RTL of its module as it is now. The first
+``snp`` run, before the snoop acceptance rule, gave 9,912 cells and 822.4 ps
+of setup slack at the slow corner. The first ``fwd`` run
 stopped at pin placement, because its 1,600 pins need 153.6 um of die edge
 and a die at 40 percent utilization has 149.1 um. The utilization above is
 that of the placed cells after the flow's repairs.

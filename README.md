@@ -317,10 +317,12 @@ an unrouted net, a router DRC violation or negative slack. A unit that stays
 under about 50,000 cells is laid out at the size of the large build, a larger
 one at a reduced depth that keeps every width, lane and port count, and the
 units that stay too large at every depth (hsb_sb, hsb_l1, hsb_mshr) are laid
-out submodule by submodule (`doc/layout.rst` gives every run, the logic it
-covers and the logic that no layout covers). Reset is timed from placement
-on. The runs below have finished and pass; the rest of the list in
-`doc/layout.rst` has not been run yet.
+out submodule by submodule (the layout chapter of the documentation gives
+every run, the logic it covers and the logic that no layout covers). Reset
+is timed from placement on. Hold repair may insert buffers up to the number
+of cells of the run, because every input port needs them once the clock tree
+is built. The runs below have finished and pass on the present RTL; the rest
+of the chapter's list has not been run yet.
 
 | run | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
@@ -330,11 +332,12 @@ on. The runs below have finished and pass; the rest of the list in
 | hsb_l1_repl, large build | 5,814 | 821.9 | 40.9 % | 432.9 / 1,015.5 | 18.7 / 26.3 | 0 | 0 |
 | hsb_mshr_alloc, large build | 11,242 | 1,182.4 | 43.9 % | 26.5 / 804.6 | 116.4 / 83.5 | 0 | 0 |
 | hsb_fwd, large build | 6,195 | 674.1 | 40.9 % | 1,091.1 / 1,316.8 | 15.0 / 23.4 | 0 | 0 |
-| hsb_snp, large build | 9,912 | 1,271.0 | 43.4 % | 822.4 / 1,190.1 | 17.6 / 14.4 | 0 | 0 |
+| hsb_snp, large build | 10,681 | 1,345.4 | 43.4 % | 600.7 / 1,200.1 | 21.1 / 19.5 | 0 | 0 |
 | hsb_sq, `SQ_ENTRIES=16` | 30,521 | 3,603.4 | 43.2 % | 531.0 / 1,218.9 | 79.6 / 36.7 | 0 | 0 |
+| hsb_sb_line, large build | 8,814 | 887.2 | 58.4 % | 1,219.3 / 1,648.6 | 12.3 / 25.4 | 0 | 0 |
 
-The hsb_snp row was laid out before the snoop acceptance rule was added and
-has not been run again. The hsb_sq run took 120 minutes and 9.9 GB. The
+The hsb_sq run took 120 minutes and 9.9 GB. The hsb_sb_line run passes with
+2,483 hold buffers, where its first run stopped at the flow's default cap. The
 hsb_mshr_alloc run has the least setup slack at the slow corner (26.5 ps),
 on a path from its input ports, whose 500 ps input delay stands in for the
 neighbouring logic.
