@@ -3,6 +3,7 @@
 #include "hsb_tb.h"
 
 std::vector<TestCase> snoop_stall_tests();
+std::vector<TestCase> spec_l2_tests();
 
 namespace {
 
@@ -917,5 +918,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : fill_keep_tests()) tests.push_back(test);
   for (TestCase& test : snoop_stall_tests()) tests.push_back(test);
   for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
+  for (TestCase& test : spec_l2_tests()) tests.push_back(test);
   return tests;
 }

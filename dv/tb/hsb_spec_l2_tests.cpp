@@ -1,0 +1,1190 @@
+#include <algorithm>
+#include <map>
+#include <memory>
+
+#include "hsb_bits.h"
+#include "hsb_tb.h"
+
+namespace {
+
+constexpr uint32_t kMode = 0x008;
+constexpr uint32_t kDrainTimer = 0x00c;
+constexpr uint32_t kWatermark = 0x010;
+constexpr uint32_t kWayEnable = 0x014;
+constexpr uint32_t kRankCap = 0x018;
+constexpr uint32_t kStatus = 0x020;
+constexpr uint32_t kEpoch = 0x024;
+constexpr uint32_t kStatusError = 0x8u;
+constexpr uint32_t kAll = 0xffffffffu;
+
+constexpr uint64_t kStageTimeout = 4000;
+
+// an injected response carries this line so that the test can tell when the block has taken it
+constexpr uint64_t kInjectedTag = 0x3ffffffffffull;
+
+constexpr int kSnpShared = 0;
+constexpr int kSnpUnique = 1;
+constexpr int kSnpUniquePrefetch = 2;
+
+constexpr int kRspDataless = 0;
+constexpr int kRspNack = 1;
+constexpr int kRspGoAhead = 2;
+// not an m_rsp opcode: two beats on m_rdat
+constexpr int kDataGrant = 3;
+
+std::string who(int core) { return "core " + std::to_string(core) + ": "; }
+
+TestConfig base(const std::string& name, uint64_t seed, uint64_t cycles) {
+  TestConfig config;
+  config.name = name;
+  config.seed = seed;
+  config.stimulus_cycles = cycles;
+  config.max_cycles = cycles * 6 + 60000;
+  return config;
+}
+
+void add_private(Harness& h, int core, const std::vector<uint64_t>& lines) {
+  h.checker.add_lines(Pool::Private, lines);
+  for (uint64_t line : lines) h.checker.private_owner[line] = core;
+}
+
+std::vector<uint64_t> private_lines(int core, int count) {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < count; ++i)
+    lines.push_back(0x64000 + static_cast<uint64_t>(core) * 0x1000 + static_cast<uint64_t>(i) * 5);
+  return lines;
+}
+
+// loads and stores of every size on own lines, 8-byte stores on shared ones
+Generator background(Harness* h, std::vector<uint64_t> own, std::vector<uint64_t> shared) {
+  return [h, own, shared](int core, Instr& out) {
+    Random& rng = h->cores[core].rng;
+    bool use_shared = !shared.empty() && rng.chance(0.4);
+    const std::vector<uint64_t>& lines = use_shared ? shared : own;
+    uint64_t line = lines[rng.below(lines.size())];
+    int size = rng.range(0, 3);
+    uint64_t address = (line << 6) + (rng.below(64) & ~((1ull << size) - 1));
+    if (rng.chance(0.01)) {
+      out = fence();
+      return true;
+    }
+    if (rng.chance(0.5)) {
+      out = load(address, size);
+      return true;
+    }
+    if (use_shared) {
+      size = 3;
+      address &= ~7ull;
+    }
+    out = store(address, size, rng.next() & field_mask(8 << size));
+    out.sta_delay = rng.range(0, 6);
+    out.std_delay = rng.range(0, 6);
+    return true;
+  };
+}
+
+void use_background(Harness& h, uint32_t cores, const std::vector<uint64_t>& shared) {
+  if (!shared.empty()) h.checker.add_lines(Pool::Shared, shared);
+  for (int c = 0; c < kCores; ++c) {
+    if (!((cores >> c) & 1)) continue;
+    std::vector<uint64_t> own = private_lines(c, 24);
+    add_private(h, c, own);
+    h.cores[c].generator = background(&h, own, shared);
+  }
+}
+
+bool core_quiet(const Harness& h, int core) { return h.cores[core].idle() && h.cores[core].inject.empty(); }
+
+bool block_txn_on(const Harness& h, int core, uint64_t line, int* id = nullptr) {
+  for (auto& entry : h.home.ports[core].txns)
+    if (entry.second.line == line) {
+      if (id) *id = entry.first;
+      return true;
+    }
+  return false;
+}
+
+bool home_line_idle(Harness& h, uint64_t line) {
+  LineDir& entry = h.home.dir[line];
+  return entry.active < 0 && entry.waiting.empty();
+}
+
+// STATUS bit 3 read set, cleared by a write of 1, then read clear
+struct ErrorProbe {
+  bool seen = false;
+  bool cleared = false;
+  bool done = false;
+};
+
+void probe_error(Harness& h, int core, std::shared_ptr<ErrorProbe> probe) {
+  *probe = ErrorProbe();
+  Firmware& fw = h.firmware[core];
+  fw.read_any(kStatus, [probe](uint32_t data, bool error) { probe->seen = !error && (data & kStatusError); });
+  fw.write(kStatus, kStatusError);
+  fw.read_any(kStatus, [probe](uint32_t data, bool error) {
+    probe->cleared = !error && !(data & kStatusError);
+    probe->done = true;
+  });
+}
+
+// ---------------------------------------------------------------------------------------------
+// snoop outcomes by line state, with the notice and the later hit or miss that each final state implies
+
+enum class Held { Absent, Shared, Exclusive, Modified };
+
+const char* held_name(Held held) {
+  switch (held) {
+    case Held::Absent: return "not present";
+    case Held::Shared: return "S";
+    case Held::Exclusive: return "E";
+    default: return "M";
+  }
+}
+
+const char* snoop_name(int opcode) {
+  static const char* names[3] = {"SnpShared", "SnpUnique", "SnpUniquePrefetch"};
+  return names[std::min(std::max(opcode, 0), 2)];
+}
+
+struct OutcomeCase {
+  Held held = Held::Absent;
+  int opcode = 0;
+  uint64_t line = 0;
+  uint64_t offset = 0;
+};
+
+struct OutcomeRun {
+  std::vector<OutcomeCase> cases;
+  size_t index = 0;
+  int stage = 0;
+  uint64_t stage_cycle = 0;
+  bool answered = false;
+  int response = -1;
+  int state = -1;
+  uint64_t accept_cycle = 0;
+  uint64_t answer_cycle = 0;
+  std::map<uint64_t, std::vector<uint64_t>> notices;
+  std::map<uint64_t, std::vector<uint64_t>> requests;
+  int checked = 0;
+  int kept = 0;
+  int invalidated = 0;
+};
+
+using OutcomeRunPtr = std::shared_ptr<OutcomeRun>;
+
+bool seen_between(const std::vector<uint64_t>& cycles, uint64_t from, uint64_t until) {
+  for (uint64_t cycle : cycles)
+    if (cycle >= from && cycle <= until) return true;
+  return false;
+}
+
+uint64_t first_after(const std::vector<uint64_t>& cycles, uint64_t from) {
+  uint64_t first = UINT64_MAX;
+  for (uint64_t cycle : cycles)
+    if (cycle >= from) first = std::min(first, cycle);
+  return first;
+}
+
+void outcome_step(Harness& h, OutcomeRunPtr run) {
+  if (run->index >= run->cases.size()) return;
+  const OutcomeCase& item = run->cases[run->index];
+  std::string text = "case " + std::to_string(run->index) + " (" + snoop_name(item.opcode) + " to a line in " +
+                     held_name(item.held) + ", line " + hex(item.line) + "): ";
+  if (h.cycle - run->stage_cycle > kStageTimeout) {
+    h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
+    return;
+  }
+  uint64_t address = (item.line << 6) + item.offset;
+  switch (run->stage) {
+    case 0:
+      h.home.config.grant_shared_rate = item.held == Held::Shared ? 1.0 : 0.0;
+      if (item.held == Held::Shared || item.held == Held::Exclusive) h.cores[0].inject.push_back(load(address));
+      if (item.held == Held::Modified) {
+        h.cores[0].inject.push_back(store(address, 3, h.rng.next()));
+        h.cores[0].inject.push_back(fence());
+      }
+      run->stage = 1;
+      run->stage_cycle = h.cycle;
+      return;
+
+    case 1: {
+      bool present = item.held == Held::Absent || h.home.ports[0].installed.count(item.line);
+      if (!core_quiet(h, 0) || block_txn_on(h, 0, item.line) || !present || h.cycle < run->stage_cycle + 20) return;
+      run->answered = false;
+      h.home.start_evict(item.line, item.opcode, 1u, h.cycle);
+      run->stage = 2;
+      run->stage_cycle = h.cycle;
+      return;
+    }
+
+    case 2: {
+      if (!run->answered) return;
+      int response = item.held == Held::Modified ? 1 : 0;
+      int state = item.opcode == kSnpShared && item.held != Held::Absent ? 1 : 0;
+      if (run->response != response || run->state != state) {
+        h.fail(text + "answered opcode " + std::to_string(run->response) + " state " + std::to_string(run->state) +
+               ", expected opcode " + std::to_string(response) + " state " + std::to_string(state));
+        return;
+      }
+      run->stage = 3;
+      run->stage_cycle = h.cycle;
+      return;
+    }
+
+    case 3:
+      if (h.cycle < run->stage_cycle + 40 || !home_line_idle(h, item.line)) return;
+      h.cores[0].inject.push_back(load(address));
+      run->stage = 4;
+      run->stage_cycle = h.cycle;
+      return;
+
+    default: {
+      if (!core_quiet(h, 0) || block_txn_on(h, 0, item.line) || h.cycle < run->stage_cycle + 20) return;
+      const std::vector<uint64_t>& notices = run->notices[item.line];
+      const std::vector<uint64_t>& requests = run->requests[item.line];
+      bool keeps = item.opcode == kSnpShared && item.held != Held::Absent;
+      if (keeps) {
+        // the line stays in S, so the load hits unless a notice reported an eviction first
+        uint64_t request = first_after(requests, run->answer_cycle);
+        if (request != UINT64_MAX && !seen_between(notices, run->answer_cycle, request)) {
+          h.fail(text + "answered with final state S, but a load at cycle " + std::to_string(request) +
+                 " sent a request with no notice for the line since the answer");
+          return;
+        }
+        run->kept++;
+      } else {
+        if (first_after(requests, run->answer_cycle) == UINT64_MAX) {
+          h.fail(text + "answered with final state I, but a later load of the line sent no request");
+          return;
+        }
+        if (item.held != Held::Absent) {
+          if (!seen_between(notices, run->accept_cycle, h.cycle)) {
+            h.fail(text + "a snoop invalidated the line and no notice for it came by cycle " + std::to_string(h.cycle));
+            return;
+          }
+          run->invalidated++;
+        }
+      }
+      run->checked++;
+      run->index++;
+      run->stage = 0;
+      run->stage_cycle = h.cycle;
+      if (run->index == run->cases.size()) h.stop_stimulus = true;
+      return;
+    }
+  }
+}
+
+TestConfig snoop_outcome_table(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 60000);
+  auto run = std::make_shared<OutcomeRun>();
+  config.setup = [run](Harness& h) {
+    const Held states[4] = {Held::Absent, Held::Shared, Held::Exclusive, Held::Modified};
+    std::vector<uint64_t> lines;
+    for (int pass = 0; pass < 2; ++pass)
+      for (Held held : states)
+        for (int opcode = 0; opcode < 3; ++opcode) {
+          OutcomeCase item;
+          item.held = held;
+          item.opcode = opcode;
+          item.line = 0x5c000 + static_cast<uint64_t>(run->cases.size()) * 2;
+          item.offset = 8 * (run->cases.size() % 8);
+          lines.push_back(item.line);
+          run->cases.push_back(item);
+        }
+    add_private(h, 0, lines);
+    use_background(h, 0xe, {0x5e000, 0x5e003, 0x5e009});
+    h.home.on_snoop_response = [run](int core, const SnoopRec& snoop, int opcode, int state, uint64_t cycle) {
+      if (core != 0 || run->index >= run->cases.size() || snoop.line != run->cases[run->index].line) return;
+      run->answered = true;
+      run->response = opcode;
+      run->state = state;
+      run->accept_cycle = snoop.accept_cycle;
+      run->answer_cycle = cycle;
+    };
+    h.home.on_request = [run](int core, int, uint64_t line, uint64_t cycle) {
+      if (core == 0) run->requests[line].push_back(cycle);
+    };
+  };
+  config.on_notice = [run](Harness& h, int core, uint64_t line) {
+    if (core == 0) run->notices[line].push_back(h.cycle);
+  };
+  config.every_cycle = [run](Harness& h, uint64_t) { outcome_step(h, run); };
+  config.finish = [run](Harness& h) {
+    h.figure = "cases checked " + std::to_string(run->checked) + " of " + std::to_string(run->cases.size()) +
+               ", kept in S " + std::to_string(run->kept) + ", invalidated with a notice " +
+               std::to_string(run->invalidated);
+    if (run->checked != static_cast<int>(run->cases.size())) h.fail("not every case ran: " + h.figure);
+  };
+  return config;
+}
+
+// ---------------------------------------------------------------------------------------------
+// responses with an opcode that the open transaction does not expect, or an id that names none
+
+enum class Target { ReadShared, Unknown, IdleMshr, WriteBack };
+
+struct ErrorCase {
+  Target target = Target::ReadShared;
+  int opcode = 0;
+};
+
+struct ErrorRun {
+  std::vector<ErrorCase> cases;
+  size_t index = 0;
+  int stage = 0;
+  uint64_t stage_cycle = 0;
+  uint64_t line = 0;
+  int id = -1;
+  bool saved_valid = false;
+  BlockTxn saved;
+  bool wb_armed = false;
+  uint64_t mret_before = 0;
+  uint64_t retries_before = 0;
+  uint64_t wb_data_before = 0;
+  std::shared_ptr<ErrorProbe> probe = std::make_shared<ErrorProbe>();
+  int checked = 0;
+  int set_index = 0;
+  std::map<int, uint64_t> last_line;
+  int stale_loads = 0;
+};
+
+using ErrorRunPtr = std::shared_ptr<ErrorRun>;
+
+uint64_t read_line(size_t index) { return 0x5a000 + index * 3; }
+
+std::vector<uint64_t> victim_set(int index) {
+  uint64_t set = static_cast<uint64_t>(index) * 3 + 1;
+  std::vector<uint64_t> lines;
+  for (uint64_t way = 0; way <= static_cast<uint64_t>(kL1Ways); ++way)
+    lines.push_back(0x48000 + set + way * static_cast<uint64_t>(kL1Sets));
+  return lines;
+}
+
+const char* target_name(Target target) {
+  switch (target) {
+    case Target::ReadShared: return "open ReadShared";
+    case Target::Unknown: return "id of no transaction";
+    case Target::IdleMshr: return "idle MSHR";
+    default: return "open WriteBack";
+  }
+}
+
+void inject_response(Harness& h, ErrorRun& run, int opcode, int id) {
+  Port& port = h.home.ports[0];
+  auto it = port.txns.find(id);
+  run.saved_valid = it != port.txns.end();
+  if (run.saved_valid) run.saved = it->second;
+  run.id = id;
+  if (opcode == kDataGrant) {
+    for (int beat = 0; beat < 2; ++beat) {
+      OutMsg msg;
+      msg.id = id;
+      msg.state = 1;
+      msg.beat = beat;
+      msg.line = kInjectedTag;
+      for (size_t byte = 0; byte < msg.data.size(); ++byte) msg.data[byte] = static_cast<uint8_t>(0x3cu ^ byte);
+      msg.when = h.cycle;
+      port.rdat.push_back(msg);
+    }
+  } else {
+    OutMsg msg;
+    msg.opcode = opcode;
+    msg.id = id;
+    msg.line = kInjectedTag;
+    msg.when = h.cycle;
+    port.rsp.push_back(msg);
+  }
+  run.mret_before = h.cores[0].counters.mret;
+  run.retries_before = h.cores[0].counters.replay[7];
+  h.cover["unexpected response injected"]++;
+}
+
+bool injected_pending(const Harness& h) {
+  for (const OutMsg& msg : h.home.ports[0].rsp)
+    if (msg.line == kInjectedTag) return true;
+  for (const OutMsg& msg : h.home.ports[0].rdat)
+    if (msg.line == kInjectedTag) return true;
+  return false;
+}
+
+// the home model books every response that the block takes, so the record of the open transaction
+// is put back once the injected one is gone
+void restore_record(Harness& h, ErrorRun& run) {
+  Port& port = h.home.ports[0];
+  if (run.saved_valid) port.txns[run.id] = run.saved;
+  port.granted_state.erase(run.id);
+  port.present_at_grant.erase(run.id);
+}
+
+void error_step(Harness& h, ErrorRunPtr run) {
+  if (run->index >= run->cases.size()) return;
+  const ErrorCase& item = run->cases[run->index];
+  std::string text = "case " + std::to_string(run->index) + " (" +
+                     (item.opcode == kDataGrant ? std::string("data grant") : "response opcode " + std::to_string(item.opcode)) +
+                     " to " + target_name(item.target) + "): ";
+  if (h.cycle - run->stage_cycle > kStageTimeout) {
+    h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
+    return;
+  }
+  Port& port = h.home.ports[0];
+  Core& core = h.cores[0];
+  switch (run->stage) {
+    case 0:
+      run->stage_cycle = h.cycle;
+      if (item.target == Target::ReadShared) {
+        run->line = read_line(run->index);
+        h.home.config.held_grant_lines.insert(run->line);
+        core.inject.push_back(load((run->line << 6) + 8));
+        run->stage = 1;
+      } else if (item.target == Target::Unknown) {
+        inject_response(h, *run, item.opcode, (1 << kTxnIdBits) - 1);
+        run->stage = 2;
+      } else if (item.target == Target::IdleMshr) {
+        // the last MSHR is the reserved one, so both kinds are tried
+        int id = run->index % 2 ? kMshrs - 1 : 1;
+        if (!core_quiet(h, 0) || port.txns.count(id)) return;
+        inject_response(h, *run, item.opcode, id);
+        run->stage = 2;
+      } else {
+        // eight dirty lines fill one set, and a ninth line's load evicts one of them
+        std::vector<uint64_t> lines = victim_set(run->set_index++);
+        for (int way = 0; way < kL1Ways; ++way)
+          core.inject.push_back(store((lines[static_cast<size_t>(way)] << 6) + 16, 3, h.rng.next()));
+        core.inject.push_back(fence());
+        core.inject.push_back(load(lines.back() << 6));
+        run->line = 0;
+        run->wb_armed = true;
+        run->wb_data_before = h.cover["write-back data"];
+        run->stage = 2;
+      }
+      return;
+
+    case 1: {
+      int id = -1;
+      if (!block_txn_on(h, 0, run->line, &id)) return;
+      if (h.cycle < run->stage_cycle + 40) return;
+      inject_response(h, *run, item.opcode, id);
+      run->stage = 2;
+      return;
+    }
+
+    case 2:
+      if (run->wb_armed || injected_pending(h)) return;
+      restore_record(h, *run);
+      run->stage = 3;
+      run->stage_cycle = h.cycle;
+      return;
+
+    case 3:
+      if (h.cycle < run->stage_cycle + 10) return;
+      probe_error(h, 0, run->probe);
+      run->stage = 4;
+      return;
+
+    case 4:
+      if (!run->probe->done) return;
+      if (!run->probe->seen) {
+        h.fail(text + "STATUS bit 3 not set after the response");
+        return;
+      }
+      if (!run->probe->cleared) {
+        h.fail(text + "STATUS bit 3 not cleared by a write of 1");
+        return;
+      }
+      if (item.target == Target::ReadShared) {
+        // the dropped response must leave the miss waiting for its data
+        if (core.counters.mret != run->mret_before || core.counters.replay[7] != run->retries_before) {
+          h.fail(text + "the load that waits on the transaction was answered before its grant");
+          return;
+        }
+        if (!block_txn_on(h, 0, run->line)) {
+          h.fail(text + "the transaction ended without its grant");
+          return;
+        }
+        h.home.config.held_grant_lines.erase(run->line);
+      }
+      if (item.target == Target::IdleMshr && item.opcode == kDataGrant && run->last_line.count(run->id)) {
+        // the line that this MSHR fetched last must not have taken the dropped data
+        uint64_t line = run->last_line[run->id];
+        for (uint64_t word = 0; word < 8; word += 3) core.inject.push_back(load((line << 6) + 8 * word));
+        run->stale_loads++;
+      }
+      run->stage = 5;
+      run->stage_cycle = h.cycle;
+      return;
+
+    default:
+      if (!core_quiet(h, 0) || (run->line && block_txn_on(h, 0, run->line)) || h.cycle < run->stage_cycle + 20) return;
+      if (item.target == Target::ReadShared &&
+          (core.counters.mret != run->mret_before + 1 || core.counters.replay[7] != run->retries_before)) {
+        h.fail(text + "the load got " + std::to_string(core.counters.mret - run->mret_before) +
+               " miss responses and " + std::to_string(core.counters.replay[7] - run->retries_before) +
+               " retries, expected one response with data");
+        return;
+      }
+      if (item.target == Target::WriteBack) {
+        if (port.txns.count(run->id)) return;
+        if (h.cover["write-back data"] <= run->wb_data_before) {
+          h.fail(text + "the write-back ended without its data");
+          return;
+        }
+      }
+      run->checked++;
+      run->index++;
+      run->stage = 0;
+      run->stage_cycle = h.cycle;
+      if (run->index == run->cases.size()) h.stop_stimulus = true;
+      return;
+  }
+}
+
+TestConfig unexpected_response(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 60000);
+  auto run = std::make_shared<ErrorRun>();
+  for (int pass = 0; pass < 2; ++pass) {
+    run->cases.push_back({Target::ReadShared, kRspNack});
+    run->cases.push_back({Target::ReadShared, kRspGoAhead});
+    run->cases.push_back({Target::ReadShared, kRspDataless});
+    run->cases.push_back({Target::Unknown, kRspNack});
+    run->cases.push_back({Target::Unknown, kRspDataless});
+    run->cases.push_back({Target::Unknown, kRspGoAhead});
+    run->cases.push_back({Target::IdleMshr, kDataGrant});
+    run->cases.push_back({Target::IdleMshr, kRspNack});
+    run->cases.push_back({Target::IdleMshr, kRspDataless});
+    run->cases.push_back({Target::IdleMshr, kRspGoAhead});
+    run->cases.push_back({Target::WriteBack, kRspNack});
+    run->cases.push_back({Target::WriteBack, kRspDataless});
+    run->cases.push_back({Target::WriteBack, kDataGrant});
+  }
+  config.setup = [run](Harness& h) {
+    int sets = 0;
+    for (size_t i = 0; i < run->cases.size(); ++i) {
+      if (run->cases[i].target == Target::ReadShared) add_private(h, 0, {read_line(i)});
+      if (run->cases[i].target == Target::WriteBack) add_private(h, 0, victim_set(sets++));
+    }
+    use_background(h, 0xe, {0x5e100, 0x5e104});
+    h.home.on_request = [&h, run](int core, int opcode, uint64_t line, uint64_t) {
+      if (core != 0) return;
+      if (opcode != 4) {
+        for (auto& entry : h.home.ports[0].txns)
+          if (entry.second.line == line && entry.second.opcode == opcode) run->last_line[entry.first] = line;
+        return;
+      }
+      if (!run->wb_armed) return;
+      int id = -1;
+      for (auto& entry : h.home.ports[0].txns)
+        if (entry.second.line == line && entry.second.opcode == 4) id = entry.first;
+      if (id < 0) return;
+      run->wb_armed = false;
+      run->line = line;
+      inject_response(h, *run, run->cases[run->index].opcode, id);
+    };
+  };
+  config.every_cycle = [run](Harness& h, uint64_t) { error_step(h, run); };
+  config.finish = [run](Harness& h) {
+    h.figure = "cases checked " + std::to_string(run->checked) + " of " + std::to_string(run->cases.size()) +
+               ", lines of an idle MSHR loaded after a dropped grant " + std::to_string(run->stale_loads);
+    if (run->stale_loads == 0) h.fail("no idle MSHR had fetched a line before its dropped grant: " + h.figure);
+    if (run->checked != static_cast<int>(run->cases.size())) h.fail("not every case ran: " + h.figure);
+  };
+  return config;
+}
+
+// ---------------------------------------------------------------------------------------------
+// a SnpUniquePrefetch to a locked line is Nacked at once, a SnpShared to it parks, and a second snoop
+// to the parked line is a protocol error that is dropped
+
+struct ParkRun {
+  int round = 0;
+  int stage = 0;
+  uint64_t stage_cycle = 0;
+  uint64_t low = 0;
+  uint64_t high = 0;
+  uint64_t high_request = 0;
+  int expect_line_snoop = -1;
+  bool answered = false;
+  int response = -1;
+  int state = -1;
+  uint64_t accept_cycle = 0;
+  uint64_t answer_cycle = 0;
+  uint64_t release_cycle = 0;
+  int dropped_id = -1;
+  std::vector<int> dropped_ids;
+  std::shared_ptr<ErrorProbe> probe = std::make_shared<ErrorProbe>();
+  int nacked = 0;
+  int parked = 0;
+  uint64_t longest_nack = 0;
+};
+
+using ParkRunPtr = std::shared_ptr<ParkRun>;
+
+constexpr int kParkRounds = 4;
+
+int free_snoop_id(Harness& h, int core) {
+  Port& port = h.home.ports[core];
+  for (int id = 255; id >= 0; --id)
+    if (!port.snoop_busy[static_cast<size_t>(id)]) return id;
+  return -1;
+}
+
+void park_step(Harness& h, ParkRunPtr run) {
+  if (run->round >= kParkRounds) return;
+  std::string text = "round " + std::to_string(run->round) + " (lines " + hex(run->low) + " and " + hex(run->high) + "): ";
+  if (h.cycle - run->stage_cycle > kStageTimeout) {
+    h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
+    return;
+  }
+  Port& port = h.home.ports[0];
+  Core& core = h.cores[0];
+  switch (run->stage) {
+    case 0: {
+      // group {low, high} in rank order, with the grant of the high line held so the low lock stays
+      run->low = 0x5b000 + static_cast<uint64_t>(run->round) * 4;
+      run->high = run->low + 1;
+      h.home.config.held_grant_lines.insert(run->high);
+      run->high_request = 0;
+      core.inject.push_back(store((run->low << 6), 3, h.rng.next()));
+      core.inject.push_back(store((run->high << 6), 3, h.rng.next()));
+      core.inject.push_back(store((run->low << 6) + 8, 3, h.rng.next()));
+      core.inject.push_back(fence());
+      run->stage = 1;
+      run->stage_cycle = h.cycle;
+      return;
+    }
+
+    case 1:
+      if (!run->high_request || !port.installed.count(run->low)) return;
+      if (h.cycle < std::max(run->high_request, run->stage_cycle) + 60) return;
+      run->answered = false;
+      run->expect_line_snoop = kSnpUniquePrefetch;
+      h.home.start_evict(run->low, kSnpUniquePrefetch, 1u, h.cycle);
+      run->stage = 2;
+      run->stage_cycle = h.cycle;
+      return;
+
+    case 2:
+      if (!run->answered) return;
+      if (run->response != 2) {
+        h.fail(text + "SnpUniquePrefetch to the locked line answered with opcode " + std::to_string(run->response) +
+               " state " + std::to_string(run->state) + ", expected SnpNack");
+        return;
+      }
+      // nacked at once: within the answer limit of a snoop, with the outbound channels ready
+      run->longest_nack = std::max(run->longest_nack, run->answer_cycle - run->accept_cycle);
+      if (run->answer_cycle - run->accept_cycle > 12) {
+        h.fail(text + "SnpNack took " + std::to_string(run->answer_cycle - run->accept_cycle) + " cycles");
+        return;
+      }
+      run->nacked++;
+      run->answered = false;
+      run->expect_line_snoop = kSnpShared;
+      h.home.start_evict(run->low, kSnpShared, 1u, h.cycle);
+      run->stage = 3;
+      run->stage_cycle = h.cycle;
+      return;
+
+    case 3: {
+      if (run->answered) {
+        h.fail(text + "SnpShared to the locked line answered at cycle " + std::to_string(run->answer_cycle) +
+               " while the group still waits for its grant");
+        return;
+      }
+      bool accepted = false;
+      for (auto& entry : port.snoops)
+        if (entry.second.line == run->low && entry.second.accepted) accepted = true;
+      if (!accepted || h.cycle < run->stage_cycle + 40) return;
+      int id = free_snoop_id(h, 0);
+      if (id < 0) {
+        h.fail(text + "no free snoop id");
+        return;
+      }
+      port.snoop_busy[static_cast<size_t>(id)] = true;
+      OutMsg msg;
+      msg.opcode = kSnpUnique;
+      msg.id = id;
+      msg.line = run->low;
+      msg.when = h.cycle;
+      port.snp.push_back(msg);
+      run->dropped_id = id;
+      h.cover["second snoop to a parked line sent"]++;
+      run->stage = 4;
+      run->stage_cycle = h.cycle;
+      return;
+    }
+
+    case 4: {
+      // the home model keeps no record of the second snoop, so any answer to it fails the run
+      auto it = port.snoops.find(run->dropped_id);
+      if (it == port.snoops.end() || !it->second.accepted) return;
+      port.snoops.erase(it);
+      run->dropped_ids.push_back(run->dropped_id);
+      run->stage = 5;
+      run->stage_cycle = h.cycle;
+      return;
+    }
+
+    case 5:
+      if (h.cycle < run->stage_cycle + 30) return;
+      if (run->answered) {
+        h.fail(text + "parked SnpShared answered at cycle " + std::to_string(run->answer_cycle) + " before the unlock");
+        return;
+      }
+      probe_error(h, 0, run->probe);
+      run->stage = 6;
+      return;
+
+    case 6:
+      if (!run->probe->done) return;
+      if (!run->probe->seen) {
+        h.fail(text + "STATUS bit 3 not set by a second snoop to a parked line");
+        return;
+      }
+      if (!run->probe->cleared) {
+        h.fail(text + "STATUS bit 3 not cleared by a write of 1");
+        return;
+      }
+      h.home.config.held_grant_lines.erase(run->high);
+      run->release_cycle = h.cycle;
+      run->stage = 7;
+      run->stage_cycle = h.cycle;
+      return;
+
+    default:
+      if (!run->answered || !core_quiet(h, 0)) return;
+      if (run->response != 1 || run->state != 1) {
+        h.fail(text + "parked SnpShared answered with opcode " + std::to_string(run->response) + " state " +
+               std::to_string(run->state) + ", expected SnpRespData S after the group write");
+        return;
+      }
+      run->parked++;
+      run->round++;
+      run->stage = 0;
+      run->stage_cycle = h.cycle;
+      if (run->round == kParkRounds) h.stop_stimulus = true;
+      return;
+  }
+}
+
+TestConfig parked_snoop_protocol(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 60000);
+  auto run = std::make_shared<ParkRun>();
+  config.setup = [run](Harness& h) {
+    for (int round = 0; round < kParkRounds; ++round) {
+      uint64_t low = 0x5b000 + static_cast<uint64_t>(round) * 4;
+      add_private(h, 0, {low, low + 1});
+    }
+    use_background(h, 0xe, {});
+    h.home.config.min_latency = 1;
+    h.home.config.max_latency = 4;
+    h.home.config.srsp_ready = 1.0;
+    h.home.config.wdat_ready = 1.0;
+    h.home.on_request = [run](int core, int, uint64_t line, uint64_t cycle) {
+      if (core == 0 && line == run->high && !run->high_request) run->high_request = cycle;
+    };
+    h.home.on_snoop_response = [run](int core, const SnoopRec& snoop, int opcode, int state, uint64_t cycle) {
+      if (core != 0 || snoop.line != run->low || snoop.opcode != run->expect_line_snoop) return;
+      run->answered = true;
+      run->response = opcode;
+      run->state = state;
+      run->accept_cycle = snoop.accept_cycle;
+      run->answer_cycle = cycle;
+    };
+  };
+  config.every_cycle = [run](Harness& h, uint64_t) { park_step(h, run); };
+  config.finish = [run](Harness& h) {
+    h.figure = "rounds " + std::to_string(run->round) + ", nacked " + std::to_string(run->nacked) + " (longest " +
+               std::to_string(run->longest_nack) + " cycles), parked and answered after the unlock " +
+               std::to_string(run->parked) + ", second snoops dropped " + std::to_string(run->dropped_ids.size());
+    if (run->round != kParkRounds) h.fail("not every round ran: " + h.figure);
+  };
+  return config;
+}
+
+// ---------------------------------------------------------------------------------------------
+// three snoops in every four cycles with the outbound channels ready and no data owed
+
+struct RateRun {
+  std::vector<uint64_t> lines;
+  size_t next = 0;
+  std::array<bool, 4> valid{};
+  std::array<bool, 4> accepted{};
+  uint64_t windows[2] = {0, 0};
+  uint64_t short_windows[2] = {0, 0};
+  uint64_t first_short[2] = {0, 0};
+  uint64_t accepts[2] = {0, 0};
+  uint64_t data_answers = 0;
+};
+
+using RateRunPtr = std::shared_ptr<RateRun>;
+
+constexpr uint64_t kIdleFrom = 1500;
+constexpr uint64_t kIdleUntil = 4500;
+constexpr uint64_t kBusyFrom = 6000;
+constexpr uint64_t kBusyUntil = 9000;
+
+TestConfig snoop_accept_rate(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 9200);
+  config.active_cores = 0x1;
+  auto run = std::make_shared<RateRun>();
+  config.setup = [run](Harness& h) {
+    for (uint64_t i = 0; i < 240; ++i) run->lines.push_back(0x7a000 + i);
+    std::vector<uint64_t> own = private_lines(0, 8);
+    add_private(h, 0, own);
+
+    // from kIdleUntil on, core 0 stores over its own lines, which it owns after the first pass
+    auto count = std::make_shared<uint64_t>(0);
+    Harness* harness = &h;
+    h.cores[0].generator = [own, count, harness](int, Instr& out) {
+      if (harness->cycle < kIdleUntil) return false;
+      uint64_t n = (*count)++;
+      out = store((own[n % own.size()] << 6) + 8 * ((n / own.size()) % 8), 3, n * 0x9e3779b97f4a7c15ull);
+      return true;
+    };
+    h.home.config.min_latency = 1;
+    h.home.config.max_latency = 1;
+    h.home.config.valid_gap = 0.0;
+    h.home.config.req_ready = 1.0;
+    h.home.config.srsp_ready = 1.0;
+    h.home.config.wdat_ready = 1.0;
+    h.home.on_snoop_response = [run](int core, const SnoopRec& snoop, int opcode, int state, uint64_t) {
+      if (core == 0 && snoop.line >= 0x7a000 && snoop.line < 0x7a000 + 240 && (opcode != 0 || state != 0))
+        run->data_answers++;
+    };
+  };
+  config.every_cycle = [run](Harness& h, uint64_t cycle) {
+    Port& port = h.home.ports[0];
+    if (h.in_reset[0] || cycle < 200 || cycle >= kBusyUntil) return;
+
+    // keep snoops to lines that no block holds waiting at the port
+    for (size_t tries = 0; port.snp.size() < 6 && tries < run->lines.size(); ++tries) {
+      uint64_t line = run->lines[run->next];
+      run->next = (run->next + 1) % run->lines.size();
+      if (home_line_idle(h, line)) h.home.start_evict(line, static_cast<int>(h.rng.below(3)), 1u, cycle);
+    }
+
+    // the m_snp inputs are still those of the cycle just sampled
+    for (int i = 3; i > 0; --i) {
+      run->valid[static_cast<size_t>(i)] = run->valid[static_cast<size_t>(i - 1)];
+      run->accepted[static_cast<size_t>(i)] = run->accepted[static_cast<size_t>(i - 1)];
+    }
+    run->valid[0] = h.tops[0]->m_snp_valid;
+    run->accepted[0] = port.snoop_accepts[0] == cycle;
+    int phase = cycle >= kIdleFrom && cycle < kIdleUntil ? 0 : cycle >= kBusyFrom && cycle < kBusyUntil ? 1 : -1;
+    if (phase < 0) return;
+    run->accepts[phase] += run->accepted[0];
+    if (!(run->valid[0] && run->valid[1] && run->valid[2] && run->valid[3])) return;
+    int taken = run->accepted[0] + run->accepted[1] + run->accepted[2] + run->accepted[3];
+    run->windows[phase]++;
+    if (taken != 3) {
+      if (!run->short_windows[phase]) run->first_short[phase] = cycle;
+      run->short_windows[phase]++;
+    }
+  };
+  config.finish = [run](Harness& h) {
+    uint64_t idle_cycles = kIdleUntil - kIdleFrom;
+    uint64_t busy_cycles = kBusyUntil - kBusyFrom;
+    h.figure = "core idle: " + std::to_string(run->accepts[0]) + " snoops in " + std::to_string(idle_cycles) +
+               " cycles, " + std::to_string(run->short_windows[0]) + " of " + std::to_string(run->windows[0]) +
+               " full windows without three; core storing to owned lines: " + std::to_string(run->accepts[1]) +
+               " in " + std::to_string(busy_cycles) + ", " + std::to_string(run->short_windows[1]) + " of " +
+               std::to_string(run->windows[1]) + " without three";
+    for (int phase = 0; phase < 2; ++phase) {
+      if (run->windows[phase] < 1000) h.fail("too few windows with a snoop offered in every cycle: " + h.figure);
+      if (run->short_windows[phase])
+        h.fail(std::string("fewer than three snoops accepted in four cycles with a snoop offered in each, ") +
+               (phase ? "core storing" : "core idle") + ", first at cycle " + std::to_string(run->first_short[phase]) +
+               ": " + h.figure);
+    }
+    if (run->data_answers) h.fail("a snoop to a line that no block holds was answered with data or state S: " + h.figure);
+  };
+  return config;
+}
+
+// ---------------------------------------------------------------------------------------------
+// m_rsp_ready and m_rdat_ready high outside reset, and m_snp_ready independent of every input
+
+struct ReadyRun {
+  uint64_t probes = 0;
+  uint64_t snoop_ready_high = 0;
+};
+
+// Flips every valid and ready input and the snoop payload with the clock held, and compares the
+// outputs. No clock edge is made, so the registers keep their values.
+void probe_ready(Harness& h, int core, ReadyRun& run) {
+  Vhsb_top* top = h.tops[core];
+  struct Inputs {
+    uint8_t snp_valid, snp_opcode, snp_id, srsp_ready, wdat_ready, req_ready, rsp_valid, rsp_opcode, rsp_id, rdat_valid,
+        rdat_id, rdat_last, rdat_state, alloc_valid, load_valid, commit_valid, flush_valid, sta_valid, std_valid, psel,
+        penable, pwrite;
+    uint64_t snp_line;
+  };
+  Inputs saved{top->m_snp_valid,  top->m_snp_opcode,  top->m_snp_id,        top->m_srsp_ready,   top->m_wdat_ready,
+               top->m_req_ready,  top->m_rsp_valid,   top->m_rsp_opcode,    top->m_rsp_id,       top->m_rdat_valid,
+               top->m_rdat_id,    top->m_rdat_last,   top->m_rdat_state,    top->s_alloc_valid,  top->s_load_valid,
+               top->s_commit_valid, top->s_flush_valid, top->s_sta_valid,   top->s_std_valid,    top->s_apb_psel,
+               top->s_apb_penable, top->s_apb_pwrite, top->m_snp_line};
+  auto apply = [top](const Inputs& in) {
+    top->m_snp_valid = in.snp_valid;
+    top->m_snp_opcode = in.snp_opcode;
+    top->m_snp_id = in.snp_id;
+    top->m_srsp_ready = in.srsp_ready;
+    top->m_wdat_ready = in.wdat_ready;
+    top->m_req_ready = in.req_ready;
+    top->m_rsp_valid = in.rsp_valid;
+    top->m_rsp_opcode = in.rsp_opcode;
+    top->m_rsp_id = in.rsp_id;
+    top->m_rdat_valid = in.rdat_valid;
+    top->m_rdat_id = in.rdat_id;
+    top->m_rdat_last = in.rdat_last;
+    top->m_rdat_state = in.rdat_state;
+    top->s_alloc_valid = in.alloc_valid;
+    top->s_load_valid = in.load_valid;
+    top->s_commit_valid = in.commit_valid;
+    top->s_flush_valid = in.flush_valid;
+    top->s_sta_valid = in.sta_valid;
+    top->s_std_valid = in.std_valid;
+    top->s_apb_psel = in.psel;
+    top->s_apb_penable = in.penable;
+    top->s_apb_pwrite = in.pwrite;
+    top->m_snp_line = in.snp_line;
+  };
+  uint8_t lanes = static_cast<uint8_t>((1u << kCommitWidth) - 1);
+  uint8_t ports = static_cast<uint8_t>((1u << kLoadPorts) - 1);
+  Inputs flipped = saved;
+  flipped.snp_valid ^= 1;
+  flipped.snp_opcode = static_cast<uint8_t>((saved.snp_opcode + 1) % 3);
+  flipped.snp_id ^= 0x5a;
+  flipped.srsp_ready ^= 1;
+  flipped.wdat_ready ^= 1;
+  flipped.req_ready ^= 1;
+  flipped.rsp_valid ^= 1;
+  flipped.rsp_opcode = static_cast<uint8_t>((saved.rsp_opcode + 1) % 3);
+  flipped.rsp_id ^= 0x15;
+  flipped.rdat_valid ^= 1;
+  flipped.rdat_id ^= 0x2a;
+  flipped.rdat_last ^= 1;
+  flipped.rdat_state ^= 1;
+  flipped.alloc_valid = static_cast<uint8_t>(saved.alloc_valid ^ lanes);
+  flipped.load_valid = static_cast<uint8_t>(saved.load_valid ^ ports);
+  flipped.commit_valid = static_cast<uint8_t>(saved.commit_valid ^ lanes);
+  flipped.flush_valid ^= 1;
+  flipped.sta_valid = static_cast<uint8_t>(saved.sta_valid ^ lanes);
+  flipped.std_valid = static_cast<uint8_t>(saved.std_valid ^ lanes);
+  flipped.psel ^= 1;
+  flipped.penable ^= 1;
+  flipped.pwrite ^= 1;
+  flipped.snp_line = saved.snp_line ^ 0x155555ull;
+
+  top->eval();
+  bool snoop_ready = top->m_snp_ready;
+  bool rsp_ready = top->m_rsp_ready;
+  bool rdat_ready = top->m_rdat_ready;
+  apply(flipped);
+  top->eval();
+  bool snoop_flipped = top->m_snp_ready;
+  bool rsp_flipped = top->m_rsp_ready;
+  bool rdat_flipped = top->m_rdat_ready;
+  apply(saved);
+  top->eval();
+
+  run.probes++;
+  run.snoop_ready_high += snoop_ready;
+  if (snoop_ready != snoop_flipped)
+    h.fail(who(core) + "m_snp_ready changed from " + std::to_string(snoop_ready) + " to " + std::to_string(snoop_flipped) +
+           " when only the inputs changed");
+  if (!rsp_ready || !rdat_ready || !rsp_flipped || !rdat_flipped)
+    h.fail(who(core) + "m_rsp_ready or m_rdat_ready low outside reset");
+}
+
+TestConfig ready_rules(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 8000);
+  auto run = std::make_shared<ReadyRun>();
+  config.setup = [](Harness& h) {
+    std::vector<uint64_t> shared = {0x5e200, 0x5e201, 0x5e205, 0x5e205 + kL1Sets, 0x5e207};
+    use_background(h, 0xf, shared);
+    for (int c = 0; c < kCores; ++c) {
+      h.cores[c].flush_rate = 0.02;
+      h.home.config.storm_lines[static_cast<size_t>(c)] = shared;
+      std::vector<uint64_t> own = private_lines(c, 8);
+      h.home.config.storm_lines[static_cast<size_t>(c)].insert(h.home.config.storm_lines[static_cast<size_t>(c)].end(),
+                                                                own.begin(), own.end());
+    }
+    h.home.config.snoop_lines = shared;
+    h.home.config.snoop_storm = true;
+    h.home.config.storm_mask = 0xf;
+    h.home.config.storm_depth = 4;
+    h.home.config.storm_ready = false;
+    h.home.config.srsp_stretch_rate = 0.01;
+    h.home.config.wdat_stretch_rate = 0.01;
+    h.home.config.stretch_longest = 60;
+    h.home.config.req_ready = 0.7;
+  };
+  config.every_cycle = [run](Harness& h, uint64_t cycle) {
+    if (cycle < 8) return;
+    for (int c = 0; c < kCores; ++c)
+      if (!h.in_reset[c]) probe_ready(h, c, *run);
+  };
+  config.finish = [run](Harness& h) {
+    h.figure = "probes " + std::to_string(run->probes) + ", m_snp_ready high in " + std::to_string(run->snoop_ready_high);
+    if (run->probes < 20000) h.fail("too few probes: " + h.figure);
+    if (run->snoop_ready_high == 0 || run->snoop_ready_high == run->probes)
+      h.fail("m_snp_ready never changed, so the probe saw no refusal: " + h.figure);
+  };
+  return config;
+}
+
+// ---------------------------------------------------------------------------------------------
+// resets of one cycle, at power-on from random state and in mid-traffic, back to back included
+
+struct ResetRun {
+  std::array<uint64_t, kCores> released{};
+  std::array<uint64_t, kCores> reset_seq{};
+  std::array<std::set<uint64_t>, kCores> requested;
+  std::array<std::set<uint64_t>, kCores> written;
+  std::array<std::set<uint64_t>, kCores> checked;
+  std::array<double, kCores> port_rate{};
+  std::array<bool, kCores> reading{};
+  uint64_t resets = 0;
+  uint64_t reads_cut = 0;
+  uint64_t reset_values_read = 0;
+  uint64_t invalid_checks = 0;
+};
+
+using ResetRunPtr = std::shared_ptr<ResetRun>;
+
+constexpr uint64_t kWatchCycles = 3000;
+
+void expect_reset_values(Harness& h, int core, ResetRunPtr run) {
+  Firmware& fw = h.firmware[core];
+  run->reading[core] = true;
+  fw.read(kMode, 2, kAll);
+  fw.read(kDrainTimer, 64, kAll);
+  fw.read(kWatermark, static_cast<uint32_t>(kSbEntries * 3 / 4), kAll);
+  fw.read(kWayEnable, 0xff, kAll);
+  fw.read(kRankCap, static_cast<uint32_t>(kMaxRankLog2), kAll);
+  fw.read(kEpoch, 0, kAll);
+  fw.read(kStatus, (static_cast<uint32_t>(kMaxRankLog2) << 8) | 0x4u, 0xf3fu,
+          [run, core](uint32_t, bool) {
+            run->reset_values_read++;
+            run->reading[core] = false;
+          });
+}
+
+void check_lines_invalid(Harness& h, ResetRun& run, int core) {
+  if (!run.released[core] || h.cycle > run.released[core] + kWatchCycles) return;
+  for (const Instr& instr : h.cores[core].rob) {
+    if (instr.seq < run.reset_seq[core]) continue;
+    uint64_t line = instr.addr >> 6;
+    if (instr.kind == Kind::Store || instr.kind == Kind::Amo) {
+      run.written[core].insert(line);
+      continue;
+    }
+    if (instr.kind != Kind::Load || !instr.completed || !run.checked[core].insert(instr.seq).second) continue;
+    run.invalid_checks++;
+    if (run.written[core].count(line) || run.requested[core].count(line)) continue;
+    h.fail(who(core) + "load " + hex(instr.addr) + " completed " + std::to_string(h.cycle - run.released[core]) +
+           " cycles after a one-cycle reset with no request for its line, so the line was still valid");
+  }
+}
+
+TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 11000);
+  config.check_apb_in_reset = true;
+  config.rank_cap = kMaxRankLog2 - 1;
+  // one block twice with one cycle between, two blocks, all blocks, then all blocks and the home node
+  const std::vector<std::pair<uint64_t, uint32_t>> schedule = {{3000, 0x2}, {3002, 0x2}, {5000, 0x6}, {7000, 0xf}};
+  for (const auto& entry : schedule) {
+    ResetEvent event;
+    event.cycle = entry.first;
+    event.cores = entry.second;
+    event.length = 1;
+    config.resets.push_back(event);
+  }
+  ResetEvent whole;
+  whole.cycle = 9000;
+  whole.cores = 0xf;
+  whole.home = true;
+  whole.length = 1;
+  config.resets.push_back(whole);
+
+  auto run = std::make_shared<ResetRun>();
+  const std::vector<uint64_t> shared = {0x5e300, 0x5e302, 0x5e302 + kL1Sets};
+  config.setup = [run, shared](Harness& h) {
+    use_background(h, 0xf, shared);
+    for (int c = 0; c < kCores; ++c) {
+      h.reset_left[c] = 1;
+      run->port_rate[c] = h.cores[c].load_port_rate;
+    }
+    h.home.config.snoop_lines = shared;
+    h.home.config.snoop_rate = 0.02;
+    h.home.on_request = [run](int core, int, uint64_t line, uint64_t) { run->requested[core].insert(line); };
+  };
+  config.boot = [run](Harness& h, int core) {
+    expect_reset_values(h, core, run);
+    h.boot_firmware(core, true);
+  };
+  config.on_release = [run](Harness& h, int core) {
+    // a reset that comes before the reads of the last one have finished cuts them short
+    if (run->reading[core]) run->reads_cut++;
+    run->resets++;
+    run->released[core] = h.cycle;
+    run->reset_seq[core] = h.cores[core].next_seq;
+    run->requested[core].clear();
+    run->written[core].clear();
+    run->checked[core].clear();
+    expect_reset_values(h, core, run);
+    h.boot_firmware(core, true);
+  };
+  config.every_cycle = [run, shared](Harness& h, uint64_t cycle) {
+    // registers away from their reset values before the first reset
+    if (cycle == 2000)
+      for (int c = 0; c < kCores; ++c) {
+        h.firmware[c].write(kMode, 1);
+        h.firmware[c].write(kDrainTimer, 100);
+        h.firmware[c].write(kWatermark, 5);
+      }
+    for (int c = 0; c < kCores; ++c) {
+      Core& core = h.cores[c];
+      if (h.in_reset[c] && cycle > 20) {
+        // a store and a load leave in the first cycle after the reset
+        core.load_port_rate = 1.0;
+        core.inject.clear();
+        core.inject.push_back(store((private_lines(c, 1)[0] << 6) + 8, 3, h.rng.next()));
+        core.inject.push_back(load(shared[static_cast<size_t>(c) % shared.size()] << 6));
+      } else if (run->released[c] && cycle == run->released[c] + 2) {
+        core.load_port_rate = run->port_rate[c];
+      }
+      check_lines_invalid(h, *run, c);
+    }
+  };
+  config.finish = [run](Harness& h) {
+    uint64_t stores = h.cover["store allocated in the first cycle after reset"];
+    uint64_t loads = h.cover["load issued in the first cycle after reset"];
+    uint64_t snoops = h.cover["snoop sent in the first cycle after reset"];
+    h.figure = "block resets " + std::to_string(run->resets) + ", reset values read " +
+               std::to_string(run->reset_values_read) + ", first-cycle stores " + std::to_string(stores) + ", loads " +
+               std::to_string(loads) + ", snoops " + std::to_string(snoops) + ", loads checked for invalid lines " +
+               std::to_string(run->invalid_checks);
+    if (run->resets != 12) h.fail("expected 12 block resets in mid-traffic: " + h.figure);
+    if (run->reads_cut != 1 || run->reset_values_read != kCores + run->resets - run->reads_cut)
+      h.fail("reset values not read after every reset: " + h.figure + ", reads cut short by the next reset " +
+             std::to_string(run->reads_cut));
+    if (stores < run->resets || loads < run->resets || snoops < run->resets)
+      h.fail("an access missed the first cycle after a reset: " + h.figure);
+  };
+  return config;
+}
+
+}  // namespace
+
+std::vector<TestCase> spec_l2_tests() {
+  std::vector<TestCase> tests;
+  tests.push_back({"l2_snoop_outcomes", 301, [] { return snoop_outcome_table("l2_snoop_outcomes", 301); }});
+  tests.push_back({"l2_unexpected_response", 302, [] { return unexpected_response("l2_unexpected_response", 302); }});
+  tests.push_back({"l2_parked_second_snoop", 303, [] { return parked_snoop_protocol("l2_parked_second_snoop", 303); }});
+  tests.push_back({"l2_snoop_accept_rate", 304, [] { return snoop_accept_rate("l2_snoop_accept_rate", 304); }});
+  tests.push_back({"l2_ready_inputs", 305, [] { return ready_rules("l2_ready_inputs", 305); }});
+  tests.push_back({"reset_one_cycle", 306, [] { return one_cycle_reset("reset_one_cycle", 306); }});
+  return tests;
+}
