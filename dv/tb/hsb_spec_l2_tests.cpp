@@ -1176,6 +1176,197 @@ TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// ---------------------------------------------------------------------------------------------
+// wait of a new snoop at the port after an unlock that releases a full parking buffer, each parked
+// snoop owing data, with the outbound channels ready and no write-back in flight
+
+constexpr uint64_t kUnlockWaitLimit = kGroupLines == 16 ? 29 : 15;
+constexpr int kUnlockRounds = 8;
+
+struct UnlockRun {
+  int round = 0;
+  int stage = 0;
+  uint64_t stage_cycle = 0;
+  std::vector<uint64_t> group;
+  std::vector<uint64_t> idle_lines;
+  size_t next_idle = 0;
+  uint64_t last_request = 0;
+  uint64_t parked_base = 0;
+  uint64_t release_cycle = 0;
+  bool streaming = false;
+  int waiting_id = -1;
+  uint64_t wait_run = 0;
+  uint64_t round_wait = 0;
+  uint64_t round_parked = 0;
+  int full_rounds = 0;
+  uint64_t longest_full = 0;
+  uint64_t longest_any = 0;
+  std::string rounds;
+  std::string first_late;
+};
+
+using UnlockRunPtr = std::shared_ptr<UnlockRun>;
+
+uint64_t unlock_group_line(int round, int index) {
+  return 0x5d000 + static_cast<uint64_t>(round) * 0x40 + static_cast<uint64_t>(index);
+}
+
+bool group_answered(Harness& h, const UnlockRun& run) {
+  for (auto& entry : h.home.ports[0].snoops)
+    if (std::find(run.group.begin(), run.group.end(), entry.second.line) != run.group.end()) return false;
+  for (uint64_t line : run.group)
+    if (!home_line_idle(h, line)) return false;
+  return true;
+}
+
+void unlock_step(Harness& h, UnlockRunPtr run) {
+  Port& port = h.home.ports[0];
+  Core& core = h.cores[0];
+  uint64_t cycle = h.cycle;
+
+  // refused cycles of the snoop at the front of the port
+  if (port.snp_valid && !port.snp.empty()) {
+    if (port.snp.front().id != run->waiting_id) {
+      run->waiting_id = port.snp.front().id;
+      run->wait_run = 0;
+    }
+    run->wait_run++;
+    if (run->stage >= 4) run->round_wait = std::max(run->round_wait, run->wait_run);
+  } else {
+    run->waiting_id = -1;
+  }
+
+  // from the unlock on, a snoop to a line that no block holds is kept at the port
+  if (run->streaming && port.snp.size() < 2)
+    for (size_t tries = 0; tries < run->idle_lines.size(); ++tries) {
+      uint64_t line = run->idle_lines[run->next_idle];
+      run->next_idle = (run->next_idle + 1) % run->idle_lines.size();
+      if (!home_line_idle(h, line)) continue;
+      h.home.start_evict(line, kSnpShared, 1u, cycle);
+      break;
+    }
+
+  if (run->round >= kUnlockRounds) return;
+  std::string text = "round " + std::to_string(run->round) + ": ";
+  if (cycle - run->stage_cycle > kStageTimeout) {
+    h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
+    return;
+  }
+  switch (run->stage) {
+    case 0:
+      // one group of every line, in rank order, whose last lock waits for a held grant
+      run->group.clear();
+      for (int k = 0; k < kGroupLines; ++k) run->group.push_back(unlock_group_line(run->round, k));
+      h.home.config.held_grant_lines.insert(run->group.back());
+      run->last_request = 0;
+      for (uint64_t line : run->group) core.inject.push_back(store(line << 6, 3, h.rng.next()));
+      core.inject.push_back(store((run->group.front() << 6) + 8, 3, h.rng.next()));
+      core.inject.push_back(fence());
+      run->stage = 1;
+      run->stage_cycle = cycle;
+      return;
+
+    case 1: {
+      if (!run->last_request) return;
+      for (size_t k = 0; k + 1 < run->group.size(); ++k)
+        if (!port.installed.count(run->group[k])) return;
+      if (cycle < run->last_request + 60) return;
+      run->parked_base = snoop_answer_figure.parked;
+      for (uint64_t line : run->group) h.home.start_evict(line, kSnpShared, 1u, cycle);
+      run->stage = 2;
+      run->stage_cycle = cycle;
+      return;
+    }
+
+    case 2: {
+      // every line but the last is parked before the grant goes out
+      uint64_t parked = snoop_answer_figure.parked - run->parked_base;
+      if (parked + 1 < run->group.size() || cycle < run->stage_cycle + 10) return;
+      h.home.config.held_grant_lines.erase(run->group.back());
+      run->release_cycle = cycle;
+      run->round_wait = 0;
+      run->stage = 3;
+      run->stage_cycle = cycle;
+      return;
+    }
+
+    case 3: {
+      // the snoop of the last line follows its CompAck, then new snoops start
+      bool last_accepted = false;
+      for (auto& entry : port.snoops)
+        if (entry.second.line == run->group.back() && entry.second.accepted) last_accepted = true;
+      if (!last_accepted && home_line_idle(h, run->group.back())) last_accepted = true;
+      if (!last_accepted) return;
+      run->streaming = true;
+      run->stage = 4;
+      return;
+    }
+
+    case 4:
+      if (!group_answered(h, *run) || !core_quiet(h, 0)) return;
+      run->streaming = false;
+      run->stage = 5;
+      run->stage_cycle = cycle;
+      return;
+
+    default: {
+      if (!port.snp.empty() || !port.snoops.empty() || cycle < run->stage_cycle + 20) return;
+      uint64_t parked = snoop_answer_figure.parked - run->parked_base;
+      bool full = parked >= static_cast<uint64_t>(kGroupLines);
+      run->longest_any = std::max(run->longest_any, run->round_wait);
+      if (full) {
+        run->full_rounds++;
+        run->longest_full = std::max(run->longest_full, run->round_wait);
+      }
+      run->rounds += (run->rounds.empty() ? "" : ", ") + std::to_string(parked) + " parked " +
+                     std::to_string(run->round_wait) + " cycles";
+      if (full && run->round_wait > kUnlockWaitLimit && run->first_late.empty())
+        run->first_late = text + "a snoop waited " + std::to_string(run->round_wait) +
+                          " cycles at the port after an unlock of " + std::to_string(parked) + " parked snoops";
+      run->round++;
+      run->stage = 0;
+      run->stage_cycle = cycle;
+      if (run->round == kUnlockRounds) h.stop_stimulus = true;
+      return;
+    }
+  }
+}
+
+TestConfig unlock_wait(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 60000);
+  config.active_cores = 0x1;
+  auto run = std::make_shared<UnlockRun>();
+  config.setup = [run](Harness& h) {
+    std::vector<uint64_t> lines;
+    for (int round = 0; round < kUnlockRounds; ++round)
+      for (int k = 0; k < kGroupLines; ++k) lines.push_back(unlock_group_line(round, k));
+    add_private(h, 0, lines);
+    for (uint64_t i = 0; i < 64; ++i) run->idle_lines.push_back(0x7c000 + i);
+    h.home.config.min_latency = 1;
+    h.home.config.max_latency = 1;
+    h.home.config.valid_gap = 0.0;
+    h.home.config.req_ready = 1.0;
+    h.home.config.srsp_ready = 1.0;
+    h.home.config.wdat_ready = 1.0;
+    h.home.on_request = [run](int core, int, uint64_t line, uint64_t cycle) {
+      if (core == 0 && !run->group.empty() && line == run->group.back() && !run->last_request) run->last_request = cycle;
+    };
+  };
+  config.every_cycle = [run](Harness& h, uint64_t) { unlock_step(h, run); };
+  config.finish = [run](Harness& h) {
+    h.figure = "rounds with every slot parked " + std::to_string(run->full_rounds) + " of " +
+               std::to_string(kUnlockRounds) + ", longest wait at the port after such an unlock " +
+               std::to_string(run->longest_full) + " cycles (limit " + std::to_string(kUnlockWaitLimit) +
+               "), over every round " + std::to_string(run->longest_any) + "; rounds: " + run->rounds;
+    if (run->round != kUnlockRounds) h.fail("not every round ran: " + h.figure);
+    if (run->full_rounds == 0) h.fail("no unlock released a full parking buffer: " + h.figure);
+    if (!run->first_late.empty()) h.fail(run->first_late + ", past the limit: " + h.figure);
+    if (h.home.cancelled_writebacks || h.cover["request opcode 4"])
+      h.fail("a write-back was in flight, so the limit does not apply: " + h.figure);
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_l2_tests() {
@@ -1186,5 +1377,6 @@ std::vector<TestCase> spec_l2_tests() {
   tests.push_back({"l2_snoop_accept_rate", 304, [] { return snoop_accept_rate("l2_snoop_accept_rate", 304); }});
   tests.push_back({"l2_ready_inputs", 305, [] { return ready_rules("l2_ready_inputs", 305); }});
   tests.push_back({"reset_one_cycle", 306, [] { return one_cycle_reset("reset_one_cycle", 306); }});
+  tests.push_back({"l2_unlock_wait", 307, [] { return unlock_wait("l2_unlock_wait", 307); }});
   return tests;
 }
