@@ -1367,6 +1367,197 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// ---------------------------------------------------------------------------------------------
+// a waiting CompAck passes queued snoop responses at most once in 16 counted cycles
+
+constexpr uint64_t kPassSpacing = 16;
+// a snoop accepted this long ago has its response queued, since results come a few cycles after acceptance
+constexpr uint64_t kQueuedAfter = 8;
+
+struct PassRun {
+  std::vector<uint64_t> idle_lines;
+  size_t next_idle = 0;
+  std::map<int, bool> granted;
+  std::set<int> refused;
+  uint64_t counted = 0;
+  uint64_t last_pass = 0;
+  bool queued_before = false;
+  bool passed_before = false;
+  uint64_t passes = 0;
+  uint64_t ahead = 0;
+  uint64_t compacks = 0;
+  uint64_t closest = UINT64_MAX;
+  uint64_t stalls = 0;
+};
+
+using PassRunPtr = std::shared_ptr<PassRun>;
+
+void pass_step(Harness& h, PassRun& run, uint64_t cycle) {
+  Port& port = h.home.ports[0];
+  if (h.in_reset[0]) return;
+
+  if (!h.stop_stimulus && cycle < h.config.stimulus_cycles && port.snp.size() < 3)
+    for (size_t tries = 0; tries < run.idle_lines.size(); ++tries) {
+      uint64_t line = run.idle_lines[run.next_idle];
+      run.next_idle = (run.next_idle + 1) % run.idle_lines.size();
+      if (!home_line_idle(h, line)) continue;
+      h.home.start_evict(line, static_cast<int>(h.rng.below(3)), 1u, cycle);
+      break;
+    }
+
+  // the transfers of this cycle: a granted transaction that is gone sent its CompAck
+  bool response_queued = false;
+  for (auto& entry : port.snoops) {
+    const SnoopRec& snoop = entry.second;
+    if (snoop.accepted && !snoop.responded && snoop.accept_cycle + kQueuedAfter <= cycle) response_queued = true;
+  }
+  for (auto it = run.granted.begin(); it != run.granted.end();) {
+    auto txn = port.txns.find(it->first);
+    if (txn != port.txns.end() && txn->second.granted) {
+      ++it;
+      continue;
+    }
+    if (txn == port.txns.end()) {
+      run.compacks++;
+      bool stays_ahead = run.refused.erase(it->first) != 0;
+      if (stays_ahead) {
+        run.ahead++;
+      } else if (run.queued_before) {
+        if (run.passed_before) {
+          uint64_t spacing = run.counted - run.last_pass;
+          run.closest = std::min(run.closest, spacing);
+          if (spacing < kPassSpacing)
+            h.fail("CompAck for id " + std::to_string(it->first) + " passed a queued snoop response " +
+                   std::to_string(spacing) + " counted cycles after the last one that did");
+        }
+        run.passed_before = true;
+        run.last_pass = run.counted;
+        run.passes++;
+      }
+    }
+    it = run.granted.erase(it);
+  }
+  run.queued_before = response_queued;
+  for (auto& entry : port.txns)
+    if (entry.second.granted && entry.second.opcode != 4) run.granted[entry.first] = true;
+  if (port.srsp_hold) {
+    run.stalls++;
+    if (port.srsp_hold_payload[0] == 3) run.refused.insert(static_cast<int>(port.srsp_hold_payload[1]));
+  } else {
+    run.counted++;
+  }
+}
+
+TestConfig compack_pass(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 12000);
+  config.active_cores = 0x1;
+  auto run = std::make_shared<PassRun>();
+  config.setup = [run](Harness& h) {
+    // loads over more lines than the cache holds keep fills and CompAcks coming
+    std::vector<uint64_t> lines;
+    for (uint64_t set = 0; set < 4; ++set)
+      for (uint64_t k = 0; k < 12; ++k) lines.push_back(0x66000 + set + k * static_cast<uint64_t>(kL1Sets));
+    add_private(h, 0, lines);
+    auto count = std::make_shared<uint64_t>(0);
+    h.cores[0].generator = [lines, count](int, Instr& out) {
+      uint64_t n = (*count)++;
+      if (n % 5 == 4) {
+        out = store((lines[(n * 7) % lines.size()] << 6) + 8 * (n % 8), 3, n);
+        return true;
+      }
+      out = load((lines[(n * 13) % lines.size()] << 6) + 8 * (n % 8));
+      return true;
+    };
+    h.cores[0].load_port_rate = 1.0;
+    for (uint64_t i = 0; i < 64; ++i) run->idle_lines.push_back(0x7d000 + i);
+    h.home.config.min_latency = 2;
+    h.home.config.max_latency = 6;
+    h.home.config.valid_gap = 0.0;
+    h.home.config.srsp_ready = 1.0;
+    h.home.config.wdat_ready = 1.0;
+    h.home.config.srsp_stretch_rate = 0.02;
+    h.home.config.stretch_longest = 40;
+  };
+  config.every_cycle = [run](Harness& h, uint64_t cycle) { pass_step(h, *run, cycle); };
+  config.finish = [run](Harness& h) {
+    h.figure = "CompAcks " + std::to_string(run->compacks) + ", that passed a queued snoop response " +
+               std::to_string(run->passes) + " (closest " +
+               (run->closest == UINT64_MAX ? std::string("none") : std::to_string(run->closest)) +
+               " counted cycles apart), offered first and refused " + std::to_string(run->ahead) +
+               ", refused m_srsp cycles " + std::to_string(run->stalls);
+    if (run->passes < 2) h.fail("too few CompAcks passed a queued response to check their spacing: " + h.figure);
+  };
+  return config;
+}
+
+// ---------------------------------------------------------------------------------------------
+// every line that leaves the L1 is reported by a notice before the block installs it again
+
+struct NoticeRun {
+  std::array<std::set<uint64_t>, kCores> loaded;
+  std::array<std::set<uint64_t>, kCores> noticed;
+  uint64_t refetched_after_notice = 0;
+  std::array<std::set<uint64_t>, kCores> unreported;
+  uint64_t refetches = 0;
+  uint64_t reported = 0;
+};
+
+using NoticeRunPtr = std::shared_ptr<NoticeRun>;
+
+TestConfig eviction_notices(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 12000);
+  auto run = std::make_shared<NoticeRun>();
+  config.setup = [run](Harness& h) {
+    // twelve lines in each of four sets on every core, and shared lines in the same sets
+    std::vector<uint64_t> shared;
+    for (uint64_t k = 0; k < 4; ++k) shared.push_back(0x68000 + 2 + k * static_cast<uint64_t>(kL1Sets));
+    h.checker.add_lines(Pool::Shared, shared);
+    for (int c = 0; c < kCores; ++c) {
+      std::vector<uint64_t> own;
+      for (uint64_t set = 0; set < 4; ++set)
+        for (uint64_t k = 0; k < 12; ++k)
+          own.push_back(0x6a000 + static_cast<uint64_t>(c) * 0x2000 + set + k * static_cast<uint64_t>(kL1Sets));
+      add_private(h, c, own);
+      h.cores[c].generator = background(&h, own, shared);
+    }
+    h.home.config.snoop_lines = shared;
+    h.home.config.snoop_rate = 0.02;
+    h.home.config.grant_shared_rate = 0.3;
+    // Only lines that a ReadShared installed are followed. A prefetch fill that completes without
+    // allocating returns no load data and so owes no notice, yet the home model counts it as installed.
+    h.home.on_request = [&h, run](int core, int opcode, uint64_t line, uint64_t) {
+      bool held = h.home.ports[core].installed.count(line) && run->loaded[core].count(line);
+      run->loaded[core].erase(line);
+      if (run->noticed[core].erase(line) && opcode == 0) run->refetched_after_notice++;
+      if (opcode != 0 || !held) return;
+      // a ReadShared is a miss, so a line installed since its last notice has left silently
+      run->unreported[core].insert(line);
+      run->refetches++;
+    };
+    h.home.on_install = [&h, run](int core, uint64_t line, int opcode, int) {
+      if (run->unreported[core].count(line))
+        h.fail(who(core) + "line " + hex(line) + " left the L1 without a notice and was installed again");
+      if (opcode == 0) run->loaded[core].insert(line);
+    };
+  };
+  config.on_notice = [run](Harness&, int core, uint64_t line) {
+    if (run->loaded[core].erase(line)) run->noticed[core].insert(line);
+    if (run->unreported[core].erase(line)) run->reported++;
+  };
+  config.finish = [run](Harness& h) {
+    uint64_t notices = 0;
+    for (const Core& core : h.cores) notices += core.counters.notices;
+    h.figure = "notices " + std::to_string(notices) + ", ReadShared for a loaded line after its notice " +
+               std::to_string(run->refetched_after_notice) + ", before any notice " + std::to_string(run->refetches) +
+               " (reported later " + std::to_string(run->reported) + ")";
+    for (int c = 0; c < kCores; ++c)
+      if (!run->unreported[c].empty())
+        h.fail(who(c) + std::to_string(run->unreported[c].size()) + " lines left the L1 without a notice: " + h.figure);
+    if (run->refetched_after_notice < 100) h.fail("too few lines loaded again after leaving the L1: " + h.figure);
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_l2_tests() {
@@ -1378,5 +1569,7 @@ std::vector<TestCase> spec_l2_tests() {
   tests.push_back({"l2_ready_inputs", 305, [] { return ready_rules("l2_ready_inputs", 305); }});
   tests.push_back({"reset_one_cycle", 306, [] { return one_cycle_reset("reset_one_cycle", 306); }});
   tests.push_back({"l2_unlock_wait", 307, [] { return unlock_wait("l2_unlock_wait", 307); }});
+  tests.push_back({"l2_compack_pass", 308, [] { return compack_pass("l2_compack_pass", 308); }});
+  tests.push_back({"l2_eviction_notices", 309, [] { return eviction_notices("l2_eviction_notices", 309); }});
   return tests;
 }
