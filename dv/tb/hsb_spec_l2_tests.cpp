@@ -127,7 +127,6 @@ void probe_error(Harness& h, int core, std::shared_ptr<ErrorProbe> probe) {
   });
 }
 
-// ---------------------------------------------------------------------------------------------
 // snoop outcomes by line state, with the notice and the later hit or miss that each final state implies
 
 enum class Held { Absent, Shared, Exclusive, Modified };
@@ -319,7 +318,6 @@ TestConfig snoop_outcome_table(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // responses with an opcode that the open transaction does not expect, or an id that names none
 
 enum class Target { ReadShared, Unknown, IdleMshr, WriteBack };
@@ -420,9 +418,9 @@ void restore_record(Harness& h, ErrorRun& run) {
 void error_step(Harness& h, ErrorRunPtr run) {
   if (run->index >= run->cases.size()) return;
   const ErrorCase& item = run->cases[run->index];
-  std::string text = "case " + std::to_string(run->index) + " (" +
-                     (item.opcode == kDataGrant ? std::string("data grant") : "response opcode " + std::to_string(item.opcode)) +
-                     " to " + target_name(item.target) + "): ";
+  std::string what =
+      item.opcode == kDataGrant ? std::string("data grant") : "response opcode " + std::to_string(item.opcode);
+  std::string text = "case " + std::to_string(run->index) + " (" + what + " to " + target_name(item.target) + "): ";
   if (h.cycle - run->stage_cycle > kStageTimeout) {
     h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
     return;
@@ -591,7 +589,6 @@ TestConfig unexpected_response(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // a SnpUniquePrefetch to a locked line is Nacked at once, a SnpShared to it parks, and a second snoop
 // to the parked line is a protocol error that is dropped
 
@@ -630,7 +627,8 @@ int free_snoop_id(Harness& h, int core) {
 
 void park_step(Harness& h, ParkRunPtr run) {
   if (run->round >= kParkRounds) return;
-  std::string text = "round " + std::to_string(run->round) + " (lines " + hex(run->low) + " and " + hex(run->high) + "): ";
+  std::string text =
+      "round " + std::to_string(run->round) + " (lines " + hex(run->low) + " and " + hex(run->high) + "): ";
   if (h.cycle - run->stage_cycle > kStageTimeout) {
     h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
     return;
@@ -801,7 +799,6 @@ TestConfig parked_snoop_protocol(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // three snoops in every four cycles with the outbound channels ready and no data owed
 
 struct RateRun {
@@ -896,12 +893,12 @@ TestConfig snoop_accept_rate(const std::string& name, uint64_t seed) {
                (phase ? "core storing" : "core idle") + ", first at cycle " + std::to_string(run->first_short[phase]) +
                ": " + h.figure);
     }
-    if (run->data_answers) h.fail("a snoop to a line that no block holds was answered with data or state S: " + h.figure);
+    if (run->data_answers)
+      h.fail("a snoop to a line that no block holds was answered with data or state S: " + h.figure);
   };
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // m_rsp_ready and m_rdat_ready high outside reset, and m_snp_ready independent of every input
 
 struct ReadyRun {
@@ -991,8 +988,8 @@ void probe_ready(Harness& h, int core, ReadyRun& run) {
   run.probes++;
   run.snoop_ready_high += snoop_ready;
   if (snoop_ready != snoop_flipped)
-    h.fail(who(core) + "m_snp_ready changed from " + std::to_string(snoop_ready) + " to " + std::to_string(snoop_flipped) +
-           " when only the inputs changed");
+    h.fail(who(core) + "m_snp_ready changed from " + std::to_string(snoop_ready) + " to " +
+           std::to_string(snoop_flipped) + " when only the inputs changed");
   if (!rsp_ready || !rdat_ready || !rsp_flipped || !rdat_flipped)
     h.fail(who(core) + "m_rsp_ready or m_rdat_ready low outside reset");
 }
@@ -1026,7 +1023,8 @@ TestConfig ready_rules(const std::string& name, uint64_t seed) {
       if (!h.in_reset[c]) probe_ready(h, c, *run);
   };
   config.finish = [run](Harness& h) {
-    h.figure = "probes " + std::to_string(run->probes) + ", m_snp_ready high in " + std::to_string(run->snoop_ready_high);
+    h.figure =
+        "probes " + std::to_string(run->probes) + ", m_snp_ready high in " + std::to_string(run->snoop_ready_high);
     if (run->probes < 20000) h.fail("too few probes: " + h.figure);
     if (run->snoop_ready_high == 0 || run->snoop_ready_high == run->probes)
       h.fail("m_snp_ready never changed, so the probe saw no refusal: " + h.figure);
@@ -1034,7 +1032,6 @@ TestConfig ready_rules(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // resets of one cycle, at power-on from random state and in mid-traffic, back to back included
 
 struct ResetRun {
@@ -1176,7 +1173,6 @@ TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // wait of a new snoop at the port after an unlock that releases a full parking buffer, each parked
 // snoop owing data, with the outbound channels ready and no write-back in flight
 
@@ -1349,7 +1345,8 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
     h.home.config.srsp_ready = 1.0;
     h.home.config.wdat_ready = 1.0;
     h.home.on_request = [run](int core, int, uint64_t line, uint64_t cycle) {
-      if (core == 0 && !run->group.empty() && line == run->group.back() && !run->last_request) run->last_request = cycle;
+      if (core == 0 && !run->group.empty() && line == run->group.back() && !run->last_request)
+        run->last_request = cycle;
     };
   };
   config.every_cycle = [run](Harness& h, uint64_t) { unlock_step(h, run); };
@@ -1367,7 +1364,6 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // a waiting CompAck passes queued snoop responses at most once in 16 counted cycles
 
 constexpr uint64_t kPassSpacing = 16;
@@ -1490,7 +1486,6 @@ TestConfig compack_pass(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// ---------------------------------------------------------------------------------------------
 // every line that leaves the L1 is reported by a notice before the block installs it again
 
 struct NoticeRun {
