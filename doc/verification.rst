@@ -618,6 +618,80 @@ reported as known and not counted.
        with seven ways while the walk writes back the dirty lines of that
        way. Only the rounds that start after the RANK_CAP write are checked
      - both
+   * - ``l2_snoop_outcomes``
+     - core 0 brings 24 lines of its own into each state of the snoop
+       outcome table (not present, S, E, M) and the home node sends it
+       SnpShared, SnpUnique or SnpUniquePrefetch, while cores 1 to 3 run
+       random traffic. Each response must match the table, a line left in S
+       must hit on the next load unless a notice came first, and a line left
+       in I must bring a notice and a new request on the next load
+     - both
+   * - ``l2_unexpected_response``
+     - a Nack, a go-ahead or a dataless grant with the id of an open
+       ReadShared whose grant the home node holds, a Nack, a dataless grant or
+       data with the id of an open WriteBack before its go-ahead, and every
+       response kind and data with an idle MSHR id or an id past the
+       write-back buffers. Each must set STATUS bit 3 and be dropped: the
+       held load gets no answer until its real grant and then one with data,
+       the WriteBack completes with its data, and a line that the idle MSHR
+       fetched last is loaded and checked
+     - both
+   * - ``l2_parked_second_snoop``
+     - core 0 locks the lower line of a two-line group whose other grant the
+       home node holds. A SnpUniquePrefetch to the locked line must be
+       Nacked within 12 cycles and a SnpShared to it must park until the
+       grant is released. A second snoop to the parked line must set STATUS
+       bit 3 and never be answered, and the parked snoop must be answered
+       SnpRespData S after the group write; four rounds
+     - both
+   * - ``l2_snoop_accept_rate``
+     - a snoop to a line that no block holds offered in every cycle, with
+       the outbound channels ready, first with core 0 idle and then while it
+       stores to lines that it owns. Every four cycles in which a snoop was
+       offered throughout must accept exactly three
+     - both
+   * - ``l2_ready_inputs``
+     - random traffic on four cores with snoops queued for every block and
+       stalls of both outbound channels. In every cycle the test flips every
+       valid and ready input and the snoop payload without a clock edge:
+       ``m_snp_ready`` must not change, and ``m_rsp_ready`` and
+       ``m_rdat_ready`` must be high either way
+     - both
+   * - ``reset_one_cycle``
+     - every reset lasts one cycle: at power-on from random state, one block
+       twice with one cycle between, two blocks, all four, and all four with
+       the home node, in random traffic with MODE, DRAIN_TIMER and WATERMARK
+       changed and the cap below its reset value. A store, a load and a
+       snoop arrive in the first cycle after each reset, the reset values
+       must read back, and for 3,000 cycles a load may complete only on a
+       line that the block has requested or stored to since the reset
+     - both
+   * - ``l2_unlock_wait``
+     - in eight rounds core 0 locks every line of a group of ``GROUP_LINES``
+       lines but the last, whose grant the home node holds, and the home node
+       parks a SnpShared on each of them and on the last line after its
+       grant, so each parked snoop owes data. From the unlock on, a snoop to a
+       line that no block holds is kept at the port, with the outbound
+       channels ready and no write-back in flight. After an unlock with every
+       slot parked no snoop may wait at the port longer than the limit of the
+       interface specification (29 cycles large, 15 small)
+     - both
+   * - ``l2_compack_pass``
+     - core 0 loads and stores over twelve lines in each of four sets while
+       the home node keeps snoops to lines that no block holds at the port
+       and stalls ``m_srsp_ready`` in stretches of up to 40 cycles. A CompAck
+       that leaves while the response of a snoop accepted eight or more
+       cycles before is still waiting passes it, unless the CompAck was
+       offered and refused before. Two passes must be at least 16 cycles
+       apart, counting only cycles in which ``m_srsp`` refused nothing
+     - both
+   * - ``l2_eviction_notices``
+     - four cores load and store over twelve lines in each of four sets, with
+       shared lines in the same sets and home snoops. A line installed by a
+       ReadShared that the block requests again must have been reported by
+       a notice before its new copy is installed. Requires at least 100 such
+       lines loaded again after their notice
+     - both
 
 Store streams
 ~~~~~~~~~~~~~
