@@ -692,6 +692,13 @@ reported as known and not counted.
        a notice before its new copy is installed. Requires at least 100 such
        lines loaded again after their notice
      - both
+   * - ``l2_snoop_writeback_buffer``
+     - in twelve rounds core 0 fills a set with dirty lines and loads one
+       more line of it. The home node snoops the victim as soon as its
+       WriteBack is accepted, or, in half the rounds, while ``m_req_ready``
+       holds the WriteBack at the port. Every opcode must be answered
+       SnpRespData I, and the write-back data must then be cancelled
+     - both
 
 Store streams
 ~~~~~~~~~~~~~

@@ -1553,6 +1553,136 @@ TestConfig eviction_notices(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// a snoop to a line that waits in a write-back buffer, before the WriteBack leaves or after it left
+// and before its go-ahead, is answered SnpRespData I and the write-back data is cancelled
+
+struct BufferRun {
+  int round = 0;
+  int stage = 0;
+  uint64_t stage_cycle = 0;
+  std::vector<uint64_t> lines;
+  uint64_t victim = 0;
+  bool answered = false;
+  int response = -1;
+  int state = -1;
+  uint64_t cancelled_before = 0;
+  int held = 0;
+  int left = 0;
+};
+
+using BufferRunPtr = std::shared_ptr<BufferRun>;
+
+constexpr int kBufferRounds = 12;
+
+int buffer_opcode(int round) { return round % 3; }
+
+// rounds 3 to 5 and 9 to 11 hold the WriteBack at the port while the snoop is answered
+bool buffer_held(int round) { return (round / 3) % 2 == 1; }
+
+std::vector<uint64_t> buffer_lines(int round) {
+  std::vector<uint64_t> lines;
+  for (uint64_t way = 0; way <= static_cast<uint64_t>(kL1Ways); ++way)
+    lines.push_back(0x4c000 + 5 + static_cast<uint64_t>(round) * 3 + way * static_cast<uint64_t>(kL1Sets));
+  return lines;
+}
+
+void buffer_step(Harness& h, BufferRunPtr run) {
+  if (run->round >= kBufferRounds) return;
+  int opcode = buffer_opcode(run->round);
+  std::string text = "round " + std::to_string(run->round) + " (" + snoop_name(opcode) +
+                     (buffer_held(run->round) ? ", WriteBack held at the port" : ", WriteBack sent") + "): ";
+  if (h.cycle - run->stage_cycle > kStageTimeout) {
+    h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
+    return;
+  }
+  Port& port = h.home.ports[0];
+  Core& core = h.cores[0];
+  switch (run->stage) {
+    case 0:
+      run->lines = buffer_lines(run->round);
+      run->victim = 0;
+      run->answered = false;
+      run->cancelled_before = h.home.cancelled_writebacks;
+      for (int way = 0; way < kL1Ways; ++way)
+        core.inject.push_back(store((run->lines[static_cast<size_t>(way)] << 6) + 24, 3, h.rng.next()));
+      core.inject.push_back(fence());
+      run->stage = 1;
+      run->stage_cycle = h.cycle;
+      return;
+
+    case 1:
+      if (!core_quiet(h, 0)) return;
+      core.inject.push_back(load(run->lines.back() << 6));
+      run->stage = 2;
+      run->stage_cycle = h.cycle;
+      return;
+
+    case 2:
+      // the WriteBack held at the port names its victim before it leaves
+      if (buffer_held(run->round) && !run->victim && port.req_hold && port.req_hold_payload[0] == 4) {
+        run->victim = port.req_hold_payload[2];
+        h.home.start_evict(run->victim, opcode, 1u, h.cycle);
+      }
+      if (!run->answered) return;
+      h.home.config.req_ready = 1.0;
+      if (run->response != 1 || run->state != 0) {
+        h.fail(text + "snoop to line " + hex(run->victim) + " answered with opcode " + std::to_string(run->response) +
+               " state " + std::to_string(run->state) + ", expected SnpRespData I");
+        return;
+      }
+      run->stage = 3;
+      run->stage_cycle = h.cycle;
+      return;
+
+    default:
+      if (!core_quiet(h, 0) || block_txn_on(h, 0, run->victim) || !home_line_idle(h, run->victim)) return;
+      if (h.home.cancelled_writebacks != run->cancelled_before + 1) {
+        h.fail(text + "the write-back of line " + hex(run->victim) + " was not cancelled");
+        return;
+      }
+      (buffer_held(run->round) ? run->held : run->left)++;
+      run->round++;
+      run->stage = 0;
+      run->stage_cycle = h.cycle;
+      if (run->round == kBufferRounds) h.stop_stimulus = true;
+      return;
+  }
+}
+
+TestConfig snoop_writeback_buffer(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 60000);
+  config.active_cores = 0x1;
+  auto run = std::make_shared<BufferRun>();
+  config.setup = [run](Harness& h) {
+    for (int round = 0; round < kBufferRounds; ++round) add_private(h, 0, buffer_lines(round));
+    h.home.config.req_ready = 1.0;
+    h.home.on_request = [&h, run](int core, int opcode, uint64_t line, uint64_t cycle) {
+      if (core != 0 || run->round >= kBufferRounds || run->stage != 2) return;
+      // once the last line's ReadShared is out, the WriteBack of its victim is refused until the snoop is answered
+      if (opcode == 0 && line == run->lines.back() && buffer_held(run->round)) h.home.config.req_ready = 0.0;
+      // the WriteBack has not reached the home node, so the snoop goes ahead of it on the line
+      if (opcode == 4 && !buffer_held(run->round) && !run->victim) {
+        run->victim = line;
+        h.home.start_evict(line, buffer_opcode(run->round), 1u, cycle);
+      }
+    };
+    h.home.on_snoop_response = [run](int core, const SnoopRec& snoop, int opcode, int state, uint64_t) {
+      if (core != 0 || !run->victim || snoop.line != run->victim) return;
+      run->answered = true;
+      run->response = opcode;
+      run->state = state;
+    };
+  };
+  config.every_cycle = [run](Harness& h, uint64_t) { buffer_step(h, run); };
+  config.finish = [run](Harness& h) {
+    h.figure = "snoops answered from a write-back buffer with the WriteBack held at the port " +
+               std::to_string(run->held) + ", after it left " + std::to_string(run->left) +
+               ", write-backs cancelled " + std::to_string(h.home.cancelled_writebacks);
+    if (run->round != kBufferRounds) h.fail("not every round ran: " + h.figure);
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_l2_tests() {
@@ -1566,5 +1696,7 @@ std::vector<TestCase> spec_l2_tests() {
   tests.push_back({"l2_unlock_wait", 307, [] { return unlock_wait("l2_unlock_wait", 307); }});
   tests.push_back({"l2_compack_pass", 308, [] { return compack_pass("l2_compack_pass", 308); }});
   tests.push_back({"l2_eviction_notices", 309, [] { return eviction_notices("l2_eviction_notices", 309); }});
+  tests.push_back(
+      {"l2_snoop_writeback_buffer", 310, [] { return snoop_writeback_buffer("l2_snoop_writeback_buffer", 310); }});
   return tests;
 }
