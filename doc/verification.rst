@@ -619,10 +619,11 @@ reported as known and not counted.
        way. Only the rounds that start after the RANK_CAP write are checked
      - both
    * - ``l2_snoop_outcomes``
-     - core 0 brings 24 lines of its own into each state of the snoop
-       outcome table (not present, S, E, M) and the home node sends it
-       SnpShared, SnpUnique or SnpUniquePrefetch, while cores 1 to 3 run
-       random traffic. Each response must match the table, a line left in S
+     - core 0 brings 30 lines of its own into each state of the snoop
+       outcome table (not present, S, E, M, and a clean line evicted without
+       a message after its notice) and the home node sends it SnpShared,
+       SnpUnique or SnpUniquePrefetch, while cores 1 to 3 run random
+       traffic. Each response must match the table, a line left in S
        must hit on the next load unless a notice came first, and a line left
        in I must bring a notice and a new request on the next load
      - both

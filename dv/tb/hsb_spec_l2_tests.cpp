@@ -129,11 +129,19 @@ void probe_error(Harness& h, int core, std::shared_ptr<ErrorProbe> probe) {
 
 // snoop outcomes by line state, with the notice and the later hit or miss that each final state implies
 
-enum class Held { Absent, Shared, Exclusive, Modified };
+enum class Held { Absent, Evicted, Shared, Exclusive, Modified };
+
+bool holds(Held held) { return held == Held::Shared || held == Held::Exclusive || held == Held::Modified; }
+
+// an evicted line is pushed out by loads of these other lines of its set
+constexpr int kEvictingLoads = 12;
+
+uint64_t set_neighbour(uint64_t line, int k) { return line + static_cast<uint64_t>(k) * static_cast<uint64_t>(kL1Sets); }
 
 const char* held_name(Held held) {
   switch (held) {
     case Held::Absent: return "not present";
+    case Held::Evicted: return "a clean line evicted without a message";
     case Held::Shared: return "S";
     case Held::Exclusive: return "E";
     default: return "M";
@@ -197,7 +205,9 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
   switch (run->stage) {
     case 0:
       h.home.config.grant_shared_rate = item.held == Held::Shared ? 1.0 : 0.0;
-      if (item.held == Held::Shared || item.held == Held::Exclusive) h.cores[0].inject.push_back(load(address));
+      if (item.held != Held::Absent && item.held != Held::Modified) h.cores[0].inject.push_back(load(address));
+      if (item.held == Held::Evicted)
+        for (int k = 1; k <= kEvictingLoads; ++k) h.cores[0].inject.push_back(load(set_neighbour(item.line, k) << 6));
       if (item.held == Held::Modified) {
         h.cores[0].inject.push_back(store(address, 3, h.rng.next()));
         h.cores[0].inject.push_back(fence());
@@ -208,6 +218,7 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
 
     case 1: {
       bool present = item.held == Held::Absent || h.home.ports[0].installed.count(item.line);
+      if (item.held == Held::Evicted) present = seen_between(run->notices[item.line], run->stage_cycle, h.cycle);
       if (!core_quiet(h, 0) || block_txn_on(h, 0, item.line) || !present || h.cycle < run->stage_cycle + 20) return;
       run->answered = false;
       h.home.start_evict(item.line, item.opcode, 1u, h.cycle);
@@ -219,7 +230,7 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
     case 2: {
       if (!run->answered) return;
       int response = item.held == Held::Modified ? 1 : 0;
-      int state = item.opcode == kSnpShared && item.held != Held::Absent ? 1 : 0;
+      int state = item.opcode == kSnpShared && holds(item.held) ? 1 : 0;
       if (run->response != response || run->state != state) {
         h.fail(text + "answered opcode " + std::to_string(run->response) + " state " + std::to_string(run->state) +
                ", expected opcode " + std::to_string(response) + " state " + std::to_string(state));
@@ -241,7 +252,7 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
       if (!core_quiet(h, 0) || block_txn_on(h, 0, item.line) || h.cycle < run->stage_cycle + 20) return;
       const std::vector<uint64_t>& notices = run->notices[item.line];
       const std::vector<uint64_t>& requests = run->requests[item.line];
-      bool keeps = item.opcode == kSnpShared && item.held != Held::Absent;
+      bool keeps = item.opcode == kSnpShared && holds(item.held);
       if (keeps) {
         // the line stays in S, so the load hits unless a notice reported an eviction first
         uint64_t request = first_after(requests, run->answer_cycle);
@@ -256,7 +267,7 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
           h.fail(text + "answered with final state I, but a later load of the line sent no request");
           return;
         }
-        if (item.held != Held::Absent) {
+        if (holds(item.held)) {
           if (!seen_between(notices, run->accept_cycle, h.cycle)) {
             h.fail(text + "a snoop invalidated the line and no notice for it came by cycle " + std::to_string(h.cycle));
             return;
@@ -278,7 +289,7 @@ TestConfig snoop_outcome_table(const std::string& name, uint64_t seed) {
   TestConfig config = base(name, seed, 60000);
   auto run = std::make_shared<OutcomeRun>();
   config.setup = [run](Harness& h) {
-    const Held states[4] = {Held::Absent, Held::Shared, Held::Exclusive, Held::Modified};
+    const Held states[5] = {Held::Absent, Held::Evicted, Held::Shared, Held::Exclusive, Held::Modified};
     std::vector<uint64_t> lines;
     for (int pass = 0; pass < 2; ++pass)
       for (Held held : states)
@@ -289,6 +300,8 @@ TestConfig snoop_outcome_table(const std::string& name, uint64_t seed) {
           item.line = 0x5c000 + static_cast<uint64_t>(run->cases.size()) * 2;
           item.offset = 8 * (run->cases.size() % 8);
           lines.push_back(item.line);
+          if (held == Held::Evicted)
+            for (int k = 1; k <= kEvictingLoads; ++k) lines.push_back(set_neighbour(item.line, k));
           run->cases.push_back(item);
         }
     add_private(h, 0, lines);
