@@ -1369,10 +1369,10 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
                std::to_string(run->longest_full) + " cycles (limit " + std::to_string(kUnlockWaitLimit) +
                "), over every round " + std::to_string(run->longest_any) + "; rounds: " + run->rounds;
     if (run->round != kUnlockRounds) h.fail("not every round ran: " + h.figure);
-    if (run->full_rounds == 0) h.fail("no unlock released a full parking buffer: " + h.figure);
-    if (!run->first_late.empty()) h.fail(run->first_late + ", past the limit: " + h.figure);
     if (h.home.cancelled_writebacks || h.cover["request opcode 4"])
       h.fail("a write-back was in flight, so the limit does not apply: " + h.figure);
+    if (run->full_rounds == 0) h.fail("no unlock released a full parking buffer: " + h.figure);
+    if (!run->first_late.empty()) h.fail(run->first_late + ", past the limit: " + h.figure);
   };
   return config;
 }
