@@ -663,9 +663,10 @@ reported as known and not counted.
        twice with one cycle between, two blocks, all four, and all four with
        the home node, in random traffic with MODE, DRAIN_TIMER and WATERMARK
        changed and the cap below its reset value. A store, a load and a
-       snoop arrive in the first cycle after each reset, the reset values
-       must read back, and for 3,000 cycles a load may complete only on a
-       line that the block has requested or stored to since the reset
+       snoop arrive in the first cycle after each reset, and an APB read set
+       up in the power-on reset cycle must complete in the next. The reset
+       values must read back, and for 3,000 cycles a load may complete only
+       on a line that the block has requested or stored to since the reset
      - both
    * - ``l2_unlock_wait``
      - in eight rounds core 0 locks every line of a group of ``GROUP_LINES``

@@ -1056,6 +1056,7 @@ struct ResetRun {
   std::array<double, kCores> port_rate{};
   std::array<bool, kCores> reading{};
   uint64_t resets = 0;
+  uint64_t reads_across_reset = 0;
   uint64_t reads_cut = 0;
   uint64_t reset_values_read = 0;
   uint64_t invalid_checks = 0;
@@ -1125,6 +1126,24 @@ TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
     for (int c = 0; c < kCores; ++c) {
       h.reset_left[c] = 1;
       run->port_rate[c] = h.cores[c].load_port_rate;
+
+      // an APB read whose setup phase is the power-on reset cycle completes in the first cycle after it
+      ApbOp op;
+      op.addr = kMode;
+      op.check = true;
+      op.expect = 2;
+      op.done = [run](uint32_t, bool) { run->reads_across_reset++; };
+      Firmware& fw = h.firmware[c];
+      fw.ops.push_front(op);
+      fw.phase = 1;
+      Vhsb_top* top = h.tops[c];
+      top->s_apb_psel = 1;
+      top->s_apb_penable = 0;
+      top->s_apb_pwrite = 0;
+      top->s_apb_paddr = static_cast<uint16_t>(kMode);
+      top->s_apb_pwdata = 0;
+      top->s_apb_pstrb = 0xf;
+      top->s_apb_pprot = 0;
     }
     h.home.config.snoop_lines = shared;
     h.home.config.snoop_rate = 0.02;
@@ -1172,7 +1191,8 @@ TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
     uint64_t stores = h.cover["store allocated in the first cycle after reset"];
     uint64_t loads = h.cover["load issued in the first cycle after reset"];
     uint64_t snoops = h.cover["snoop sent in the first cycle after reset"];
-    h.figure = "block resets " + std::to_string(run->resets) + ", reset values read " +
+    h.figure = "block resets " + std::to_string(run->resets) + ", APB reads across the power-on reset " +
+               std::to_string(run->reads_across_reset) + ", reset values read " +
                std::to_string(run->reset_values_read) + ", first-cycle stores " + std::to_string(stores) + ", loads " +
                std::to_string(loads) + ", snoops " + std::to_string(snoops) + ", loads checked for invalid lines " +
                std::to_string(run->invalid_checks);
@@ -1180,6 +1200,7 @@ TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
     if (run->reads_cut != 1 || run->reset_values_read != kCores + run->resets - run->reads_cut)
       h.fail("reset values not read after every reset: " + h.figure + ", reads cut short by the next reset " +
              std::to_string(run->reads_cut));
+    if (run->reads_across_reset != kCores) h.fail("an APB read started in reset did not complete: " + h.figure);
     if (stores < run->resets || loads < run->resets || snoops < run->resets)
       h.fail("an access missed the first cycle after a reset: " + h.figure);
   };
