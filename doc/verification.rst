@@ -701,6 +701,15 @@ reported as known and not counted.
        holds the WriteBack at the port. Every opcode must be answered
        SnpRespData I, and the write-back data must then be cancelled
      - both
+   * - ``reset_open_duty``
+     - core 1 misses, writes back and shares lines with random traffic on
+       the other cores, and is reset for two cycles twelve times, each in
+       the cycle after a transfer that leaves a duty open: the first beat of
+       a data grant taken, a grant taken before its CompAck, a CompAck
+       offered and refused, and a go-ahead taken before the write-back
+       data. A store and a load arrive in the first cycle after each reset,
+       and no message of a transaction from before it may follow
+     - both
 
 Store streams
 ~~~~~~~~~~~~~

@@ -136,7 +136,9 @@ bool holds(Held held) { return held == Held::Shared || held == Held::Exclusive |
 // an evicted line is pushed out by loads of these other lines of its set
 constexpr int kEvictingLoads = 12;
 
-uint64_t set_neighbour(uint64_t line, int k) { return line + static_cast<uint64_t>(k) * static_cast<uint64_t>(kL1Sets); }
+uint64_t set_neighbour(uint64_t line, int k) {
+  return line + static_cast<uint64_t>(k) * static_cast<uint64_t>(kL1Sets);
+}
 
 const char* held_name(Held held) {
   switch (held) {
@@ -1717,6 +1719,119 @@ TestConfig snoop_writeback_buffer(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// a block reset in the cycle after a transfer that leaves a duty open on the L2 channels
+
+enum class Duty { HalfGrant, CompAckOwed, CompAckRefused, WriteBackData };
+
+const char* duty_name(Duty duty) {
+  switch (duty) {
+    case Duty::HalfGrant: return "first beat of a data grant taken";
+    case Duty::CompAckOwed: return "grant taken, CompAck not sent";
+    case Duty::CompAckRefused: return "CompAck offered and refused";
+    default: return "go-ahead taken, write-back data not sent";
+  }
+}
+
+constexpr int kDuties = 4;
+constexpr int kDutyRounds = 3;
+constexpr uint64_t kDutySpacing = 800;
+constexpr int kDutyCore = 1;
+
+struct DutyRun {
+  int next = 0;
+  uint64_t armed_from = 1500;
+  std::set<int> granted;
+  std::set<int> go_ahead;
+  std::array<int, kDuties> reached{};
+  int resets = 0;
+  std::vector<uint64_t> lines;
+};
+
+using DutyRunPtr = std::shared_ptr<DutyRun>;
+
+bool duty_open(Harness& h, DutyRun& run, Duty duty) {
+  Port& port = h.home.ports[kDutyCore];
+  switch (duty) {
+    case Duty::HalfGrant: return !port.rdat.empty() && port.rdat.front().beat == 1;
+    case Duty::CompAckOwed:
+      for (auto& entry : port.txns)
+        if (entry.second.granted && !run.granted.count(entry.first)) return true;
+      return false;
+    case Duty::CompAckRefused: return port.srsp_hold && port.srsp_hold_payload[0] == 3;
+    default:
+      for (auto& entry : port.txns)
+        if (entry.second.go_ahead && !run.go_ahead.count(entry.first)) return true;
+      return false;
+  }
+}
+
+void duty_step(Harness& h, DutyRun& run, uint64_t cycle) {
+  Port& port = h.home.ports[kDutyCore];
+  Core& core = h.cores[kDutyCore];
+  if (h.in_reset[kDutyCore]) {
+    core.inject.clear();
+    core.inject.push_back(store((run.lines[cycle % run.lines.size()] << 6) + 8, 3, h.rng.next()));
+    core.inject.push_back(load(run.lines[(cycle + 1) % run.lines.size()] << 6));
+    return;
+  }
+  bool armed = cycle >= run.armed_from && run.resets < kDuties * kDutyRounds && !core.draining;
+  Duty duty = static_cast<Duty>(run.next);
+  if (armed && duty_open(h, run, duty)) {
+    ResetEvent event;
+    event.cycle = cycle + 1;
+    event.cores = 1u << kDutyCore;
+    event.length = 2;
+    h.config.resets.push_back(event);
+    run.reached[static_cast<size_t>(run.next)]++;
+    h.cover[std::string("reset with ") + duty_name(duty)]++;
+    run.resets++;
+    run.next = (run.next + 1) % kDuties;
+    run.armed_from = cycle + kDutySpacing;
+  }
+  run.granted.clear();
+  run.go_ahead.clear();
+  for (auto& entry : port.txns) {
+    if (entry.second.granted) run.granted.insert(entry.first);
+    if (entry.second.go_ahead) run.go_ahead.insert(entry.first);
+  }
+}
+
+TestConfig reset_open_duty(const std::string& name, uint64_t seed) {
+  TestConfig config = base(name, seed, 20000);
+  auto run = std::make_shared<DutyRun>();
+  config.setup = [run](Harness& h) {
+    std::vector<uint64_t> shared = {0x5e400, 0x5e401, 0x5e404};
+    use_background(h, 0xd, shared);
+
+    // twelve lines in each of four sets keep misses, fills and write-backs going
+    for (uint64_t set = 0; set < 4; ++set)
+      for (uint64_t k = 0; k < 12; ++k) run->lines.push_back(0x6e000 + set + k * static_cast<uint64_t>(kL1Sets));
+    add_private(h, kDutyCore, run->lines);
+    h.checker.add_lines(Pool::Shared, shared);
+    h.cores[kDutyCore].generator = background(&h, run->lines, shared);
+    h.cores[kDutyCore].load_port_rate = 1.0;
+    h.home.config.srsp_ready = 0.6;
+    h.home.config.valid_gap = 0.3;
+    h.home.config.snoop_lines = shared;
+    h.home.config.snoop_rate = 0.02;
+  };
+  config.every_cycle = [run](Harness& h, uint64_t cycle) { duty_step(h, *run, cycle); };
+  config.finish = [run](Harness& h) {
+    h.figure = "resets " + std::to_string(run->resets);
+    for (int d = 0; d < kDuties; ++d)
+      h.figure += ", " + std::string(duty_name(static_cast<Duty>(d))) + " " +
+                  std::to_string(run->reached[static_cast<size_t>(d)]);
+    h.figure += ", snoops with data owed closed " + std::to_string(h.home.reset_snoops_without_data) +
+                ", write-backs cancelled at a reset " + std::to_string(h.home.reset_writebacks_cancelled);
+    if (run->resets != kDuties * kDutyRounds) h.fail("not every reset was made: " + h.figure);
+    uint64_t stores = h.cover["store allocated in the first cycle after reset"];
+    uint64_t loads = h.cover["load issued in the first cycle after reset"];
+    if (stores < static_cast<uint64_t>(run->resets) || loads < static_cast<uint64_t>(run->resets))
+      h.fail("a store or load missed the first cycle after a reset: " + h.figure);
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_l2_tests() {
@@ -1732,5 +1847,6 @@ std::vector<TestCase> spec_l2_tests() {
   tests.push_back({"l2_eviction_notices", 309, [] { return eviction_notices("l2_eviction_notices", 309); }});
   tests.push_back(
       {"l2_snoop_writeback_buffer", 310, [] { return snoop_writeback_buffer("l2_snoop_writeback_buffer", 310); }});
+  tests.push_back({"reset_open_duty", 311, [] { return reset_open_duty("reset_open_duty", 311); }});
   return tests;
 }
