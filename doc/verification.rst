@@ -676,7 +676,9 @@ reported as known and not counted.
        line that no block holds is kept at the port, with the outbound
        channels ready and no write-back in flight. After an unlock with every
        slot parked no snoop may wait at the port longer than the limit of the
-       interface specification (29 cycles large, 15 small)
+       interface specification (29 cycles large, 15 small), and a snoop
+       accepted after the first replayed answer must be answered after the
+       last one, because replays go ahead of new snoops
      - both
    * - ``l2_compack_pass``
      - core 0 loads and stores over twelve lines in each of four sets while

@@ -1229,7 +1229,11 @@ struct UnlockRun {
   int waiting_id = -1;
   uint64_t wait_run = 0;
   uint64_t round_wait = 0;
-  uint64_t round_parked = 0;
+  uint64_t first_replay = 0;
+  uint64_t last_replay = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> new_snoops;
+  uint64_t passed_replays = 0;
+  uint64_t after_replays = 0;
   int full_rounds = 0;
   uint64_t longest_full = 0;
   uint64_t longest_any = 0;
@@ -1317,6 +1321,9 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       h.home.config.held_grant_lines.erase(run->group.back());
       run->release_cycle = cycle;
       run->round_wait = 0;
+      run->first_replay = 0;
+      run->last_replay = 0;
+      run->new_snoops.clear();
       run->stage = 3;
       run->stage_cycle = cycle;
       return;
@@ -1352,6 +1359,13 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       }
       run->rounds += (run->rounds.empty() ? "" : ", ") + std::to_string(parked) + " parked " +
                      std::to_string(run->round_wait) + " cycles";
+      // replays go ahead of new snoops, so a snoop accepted once replays are answered is answered after all of them
+      if (full)
+        for (auto& accepted_answered : run->new_snoops) {
+          if (accepted_answered.first <= run->first_replay) continue;
+          run->after_replays++;
+          if (accepted_answered.second < run->last_replay) run->passed_replays++;
+        }
       if (full && run->round_wait > kUnlockWaitLimit && run->first_late.empty())
         run->first_late = text + "a snoop waited " + std::to_string(run->round_wait) +
                           " cycles at the port after an unlock of " + std::to_string(parked) + " parked snoops";
@@ -1384,17 +1398,31 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
       if (core == 0 && !run->group.empty() && line == run->group.back() && !run->last_request)
         run->last_request = cycle;
     };
+    h.home.on_snoop_response = [run](int core, const SnoopRec& snoop, int, int, uint64_t cycle) {
+      if (core != 0 || run->stage < 3) return;
+      if (std::find(run->group.begin(), run->group.end(), snoop.line) != run->group.end()) {
+        if (!run->first_replay) run->first_replay = cycle;
+        run->last_replay = cycle;
+      } else {
+        run->new_snoops.push_back({snoop.accept_cycle, cycle});
+      }
+    };
   };
   config.every_cycle = [run](Harness& h, uint64_t) { unlock_step(h, run); };
   config.finish = [run](Harness& h) {
     h.figure = "rounds with every slot parked " + std::to_string(run->full_rounds) + " of " +
                std::to_string(kUnlockRounds) + ", longest wait at the port after such an unlock " +
                std::to_string(run->longest_full) + " cycles (limit " + std::to_string(kUnlockWaitLimit) +
-               "), over every round " + std::to_string(run->longest_any) + "; rounds: " + run->rounds;
+               "), over every round " + std::to_string(run->longest_any) + ", new snoops accepted after the first " +
+               "replayed answer " + std::to_string(run->after_replays) + "; rounds: " + run->rounds;
     if (run->round != kUnlockRounds) h.fail("not every round ran: " + h.figure);
     if (h.home.cancelled_writebacks || h.cover["request opcode 4"])
       h.fail("a write-back was in flight, so the limit does not apply: " + h.figure);
     if (run->full_rounds == 0) h.fail("no unlock released a full parking buffer: " + h.figure);
+    if (run->after_replays == 0) h.fail("no snoop was accepted while replays were answered: " + h.figure);
+    if (run->passed_replays)
+      h.fail(std::to_string(run->passed_replays) +
+             " snoops accepted after the first replayed answer were answered before the last one: " + h.figure);
     if (!run->first_late.empty()) h.fail(run->first_late + ", past the limit: " + h.figure);
   };
   return config;
