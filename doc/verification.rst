@@ -684,7 +684,7 @@ reported as known and not counted.
      - core 0 loads and stores over twelve lines in each of four sets while
        the home node keeps snoops to lines that no block holds at the port
        and stalls ``m_srsp_ready`` in stretches of up to 40 cycles. A CompAck
-       that leaves while the response of a snoop accepted eight or more
+       that leaves while the response of a snoop accepted 12 or more
        cycles before is still waiting passes it, unless the CompAck was
        offered and refused before. Two passes must be at least 16 cycles
        apart, counting only cycles in which ``m_srsp`` refused nothing

@@ -1431,8 +1431,9 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
 // a waiting CompAck passes queued snoop responses at most once in 16 counted cycles
 
 constexpr uint64_t kPassSpacing = 16;
-// a snoop accepted this long ago has its response queued, since results come a few cycles after acceptance
-constexpr uint64_t kQueuedAfter = 8;
+// A snoop accepted this long ago has its response queued: the answer limit of 12 cycles leaves no time
+// to decide it later.
+constexpr uint64_t kQueuedAfter = 12;
 
 struct PassRun {
   std::vector<uint64_t> idle_lines;
@@ -1513,7 +1514,7 @@ TestConfig compack_pass(const std::string& name, uint64_t seed) {
   config.active_cores = 0x1;
   auto run = std::make_shared<PassRun>();
   config.setup = [run](Harness& h) {
-    // loads over more lines than the cache holds keep fills and CompAcks coming
+    // twelve lines in each of four sets keep fills and CompAcks coming
     std::vector<uint64_t> lines;
     for (uint64_t set = 0; set < 4; ++set)
       for (uint64_t k = 0; k < 12; ++k) lines.push_back(0x66000 + set + k * static_cast<uint64_t>(kL1Sets));
