@@ -628,10 +628,11 @@ reported as known and not counted.
        in I must bring a notice and a new request on the next load
      - both
    * - ``l2_unexpected_response``
-     - a Nack, a go-ahead or a dataless grant with the id of an open
-       ReadShared whose grant the home node holds, a Nack, a dataless grant or
+     - a Nack, a go-ahead, a dataless grant, response opcode 3 or a single
+       data beat with ``m_rdat_last`` high with the id of an open ReadShared
+       whose grant the home node holds, a Nack, a dataless grant or
        data with the id of an open WriteBack before its go-ahead, and every
-       response kind and data with an idle MSHR id or an id past the
+       response opcode and data with an idle MSHR id or an id past the
        write-back buffers. Each must set STATUS bit 3 and be dropped: the
        held load gets no answer until its real grant and then one with data,
        the WriteBack completes with its data, and a line that the idle MSHR

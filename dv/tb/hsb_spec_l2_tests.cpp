@@ -29,8 +29,10 @@ constexpr int kSnpUniquePrefetch = 2;
 constexpr int kRspDataless = 0;
 constexpr int kRspNack = 1;
 constexpr int kRspGoAhead = 2;
-// not an m_rsp opcode: two beats on m_rdat
-constexpr int kDataGrant = 3;
+constexpr int kRspReserved = 3;
+// not m_rsp opcodes: two beats on m_rdat, and one beat with m_rdat_last high
+constexpr int kDataGrant = 4;
+constexpr int kLastBeatOnly = 5;
 
 std::string who(int core) { return "core " + std::to_string(core) + ": "; }
 
@@ -389,8 +391,8 @@ void inject_response(Harness& h, ErrorRun& run, int opcode, int id) {
   run.saved_valid = it != port.txns.end();
   if (run.saved_valid) run.saved = it->second;
   run.id = id;
-  if (opcode == kDataGrant) {
-    for (int beat = 0; beat < 2; ++beat) {
+  if (opcode == kDataGrant || opcode == kLastBeatOnly) {
+    for (int beat = opcode == kDataGrant ? 0 : 1; beat < 2; ++beat) {
       OutMsg msg;
       msg.id = id;
       msg.state = 1;
@@ -433,8 +435,9 @@ void restore_record(Harness& h, ErrorRun& run) {
 void error_step(Harness& h, ErrorRunPtr run) {
   if (run->index >= run->cases.size()) return;
   const ErrorCase& item = run->cases[run->index];
-  std::string what =
-      item.opcode == kDataGrant ? std::string("data grant") : "response opcode " + std::to_string(item.opcode);
+  std::string what = item.opcode == kDataGrant      ? std::string("data grant")
+                     : item.opcode == kLastBeatOnly ? std::string("one data beat with m_rdat_last high")
+                                                    : "response opcode " + std::to_string(item.opcode);
   std::string text = "case " + std::to_string(run->index) + " (" + what + " to " + target_name(item.target) + "): ";
   if (h.cycle - run->stage_cycle > kStageTimeout) {
     h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
@@ -454,8 +457,12 @@ void error_step(Harness& h, ErrorRunPtr run) {
         inject_response(h, *run, item.opcode, (1 << kTxnIdBits) - 1);
         run->stage = 2;
       } else if (item.target == Target::IdleMshr) {
-        // the last MSHR is the reserved one, so both kinds are tried
+        // the last MSHR is the reserved one, so both kinds are tried, and a data grant goes to an MSHR
+        // that has fetched a line before
         int id = run->index % 2 ? kMshrs - 1 : 1;
+        if (item.opcode == kDataGrant)
+          for (auto& entry : run->last_line)
+            if (!port.txns.count(entry.first)) id = entry.first;
         if (!core_quiet(h, 0) || port.txns.count(id)) return;
         inject_response(h, *run, item.opcode, id);
         run->stage = 2;
@@ -569,6 +576,9 @@ TestConfig unexpected_response(const std::string& name, uint64_t seed) {
     run->cases.push_back({Target::WriteBack, kRspNack});
     run->cases.push_back({Target::WriteBack, kRspDataless});
     run->cases.push_back({Target::WriteBack, kDataGrant});
+    run->cases.push_back({Target::ReadShared, kRspReserved});
+    run->cases.push_back({Target::Unknown, kRspReserved});
+    run->cases.push_back({Target::ReadShared, kLastBeatOnly});
   }
   config.setup = [run](Harness& h) {
     int sets = 0;
