@@ -619,11 +619,11 @@ reported as known and not counted.
        way. Only the rounds that start after the RANK_CAP write are checked
      - both
    * - ``l2_snoop_outcomes``
-     - core 0 brings 30 lines of its own into each state of the snoop
+     - core 0 brings 40 lines of its own into each state of the snoop
        outcome table (not present, S, E, M, and a clean line evicted without
        a message after its notice) and the home node sends it SnpShared,
-       SnpUnique or SnpUniquePrefetch, while cores 1 to 3 run random
-       traffic. Each response must match the table, a line left in S
+       SnpUnique, SnpUniquePrefetch or the reserved opcode 3, which must be
+       handled as SnpUnique, while cores 1 to 3 run random traffic. Each response must match the table, a line left in S
        must hit on the next load unless a notice came first, and a line left
        in I must bring a notice and a new request on the next load
      - both
@@ -641,10 +641,11 @@ reported as known and not counted.
    * - ``l2_parked_second_snoop``
      - core 0 locks the lower line of a two-line group whose other grant the
        home node holds. A SnpUniquePrefetch to the locked line must be
-       Nacked within 12 cycles and a SnpShared to it must park until the
-       grant is released. A second snoop to the parked line must set STATUS
-       bit 3 and never be answered, and the parked snoop must be answered
-       SnpRespData S after the group write; four rounds
+       Nacked within 12 cycles, and a SnpShared (opcode 3 in alternate
+       rounds) to it must park until the grant is released. A second snoop to
+       the parked line must set STATUS bit 3 and never be answered, and the
+       parked snoop must be answered SnpRespData S (I for opcode 3) after the
+       group write; four rounds
      - both
    * - ``l2_snoop_accept_rate``
      - a snoop to a line that no block holds offered in every cycle, with

@@ -153,8 +153,8 @@ const char* held_name(Held held) {
 }
 
 const char* snoop_name(int opcode) {
-  static const char* names[3] = {"SnpShared", "SnpUnique", "SnpUniquePrefetch"};
-  return names[std::min(std::max(opcode, 0), 2)];
+  static const char* names[4] = {"SnpShared", "SnpUnique", "SnpUniquePrefetch", "snoop opcode 3"};
+  return names[std::min(std::max(opcode, 0), 3)];
 }
 
 struct OutcomeCase {
@@ -297,11 +297,11 @@ TestConfig snoop_outcome_table(const std::string& name, uint64_t seed) {
     std::vector<uint64_t> lines;
     for (int pass = 0; pass < 2; ++pass)
       for (Held held : states)
-        for (int opcode = 0; opcode < 3; ++opcode) {
+        for (int opcode = 0; opcode < 4; ++opcode) {
           OutcomeCase item;
           item.held = held;
           item.opcode = opcode;
-          item.line = 0x5c000 + static_cast<uint64_t>(run->cases.size()) * 2;
+          item.line = 0x5c000 + static_cast<uint64_t>(run->cases.size());
           item.offset = 8 * (run->cases.size() % 8);
           lines.push_back(item.line);
           if (held == Held::Evicted)
@@ -643,6 +643,9 @@ using ParkRunPtr = std::shared_ptr<ParkRun>;
 
 constexpr int kParkRounds = 4;
 
+// odd rounds park the reserved snoop opcode, which is handled as SnpUnique
+int parking_opcode(int round) { return round % 2 ? 3 : kSnpShared; }
+
 int free_snoop_id(Harness& h, int core) {
   Port& port = h.home.ports[core];
   for (int id = 255; id >= 0; --id)
@@ -701,16 +704,16 @@ void park_step(Harness& h, ParkRunPtr run) {
       }
       run->nacked++;
       run->answered = false;
-      run->expect_line_snoop = kSnpShared;
-      h.home.start_evict(run->low, kSnpShared, 1u, h.cycle);
+      run->expect_line_snoop = parking_opcode(run->round);
+      h.home.start_evict(run->low, run->expect_line_snoop, 1u, h.cycle);
       run->stage = 3;
       run->stage_cycle = h.cycle;
       return;
 
     case 3: {
       if (run->answered) {
-        h.fail(text + "SnpShared to the locked line answered at cycle " + std::to_string(run->answer_cycle) +
-               " while the group still waits for its grant");
+        h.fail(text + snoop_name(parking_opcode(run->round)) + " to the locked line answered at cycle " +
+               std::to_string(run->answer_cycle) + " while the group still waits for its grant");
         return;
       }
       bool accepted = false;
@@ -750,7 +753,8 @@ void park_step(Harness& h, ParkRunPtr run) {
     case 5:
       if (h.cycle < run->stage_cycle + 30) return;
       if (run->answered) {
-        h.fail(text + "parked SnpShared answered at cycle " + std::to_string(run->answer_cycle) + " before the unlock");
+        h.fail(text + "parked " + snoop_name(parking_opcode(run->round)) + " answered at cycle " +
+               std::to_string(run->answer_cycle) + " before the unlock");
         return;
       }
       probe_error(h, 0, run->probe);
@@ -775,9 +779,10 @@ void park_step(Harness& h, ParkRunPtr run) {
 
     default:
       if (!run->answered || !core_quiet(h, 0)) return;
-      if (run->response != 1 || run->state != 1) {
-        h.fail(text + "parked SnpShared answered with opcode " + std::to_string(run->response) + " state " +
-               std::to_string(run->state) + ", expected SnpRespData S after the group write");
+      if (run->response != 1 || run->state != (parking_opcode(run->round) == kSnpShared ? 1 : 0)) {
+        h.fail(text + "parked " + snoop_name(parking_opcode(run->round)) + " answered with opcode " +
+               std::to_string(run->response) + " state " + std::to_string(run->state) +
+               ", expected SnpRespData after the group write, S for SnpShared and I otherwise");
         return;
       }
       run->parked++;
