@@ -64,6 +64,10 @@ Harness
      - grants that name no open request while the block holds its lines
    * - ``dv/tb/hsb_grant_state_tests.cpp``
      - data grants in S to ReadUnique and ReadUniquePrefetch requests
+   * - ``dv/tb/hsb_spec_l2_tests.cpp``
+     - tests of the L2-side rules of the interface specification: snoop
+       outcomes and acceptance, CompAck passing, protocol errors, notices
+       and short resets
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
 
