@@ -322,21 +322,23 @@ synth SYN_UNIT=<unit> SYN_BUILD=small`), puts its netlist in place of the
 unit's RTL in the small build of the top-level testbench, and runs one
 top-level test with four instances on the home node, the TSO and
 final-memory checks on. The bound checkers that look inside the substituted
-unit are left out, and each run prints which. Every unit passes. The rows of
-hsb_snp, hsb_cfg, hsb_l1 and hsb_mshr are runs of the present RTL; the other
-rows were run before the snoop acceptance rule and the L1 error path, which
-changed only those four units.
+unit are left out, and each run prints which. Every row was measured with
+`make netlist-test NETLIST_UNIT=<unit>` and passes. All rows but hsb_sb are
+runs of the present RTL. The hsb_sb row was run before the snoop acceptance
+rule and the L1 error path, and no file of hsb_sb has changed since. The
+hsb_fwd, hsb_grp and hsb_sq runs wrote the same log at gate level as the RTL
+of the small build with the same seed.
 
-| unit | cells | conversion | test | cycles | result |
-|---|---|---|---|---|---|
-| hsb_cfg | 1,899 | not timed | `firmware_way_disable` | 8,713 | pass |
-| hsb_fwd | 1,980 | 23 s | `random_mixed_3` | 13,060 | pass |
-| hsb_snp | 5,754 | not timed | `dr2_park_full` | 13,700 | pass |
-| hsb_grp | 25,201 | 53 s | `random_mixed_2` | 13,016 | pass |
-| hsb_sq | 34,596 | 85 s | `random_mixed_1` | 12,783 | pass |
-| hsb_mshr | 95,117 | not timed | `fill_no_wb_buffer` | 11,432 | pass |
-| hsb_l1 | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
-| hsb_sb | 186,190 | 1,316 s | `abc_pattern` | 10,555 | pass |
+| unit | RTL | cells | conversion | test | cycles | result |
+|---|---|---|---|---|---|---|
+| hsb_cfg | present | 1,899 | not timed | `firmware_way_disable` | 8,713 | pass |
+| hsb_fwd | present | 1,980 | 12 s | `random_mixed_3` | 12,896 | pass |
+| hsb_snp | present | 5,754 | not timed | `dr2_park_full` | 13,700 | pass |
+| hsb_grp | present | 25,201 | 54 s | `random_mixed_2` | 13,220 | pass |
+| hsb_sq | present | 34,596 | 99 s | `random_mixed_1` | 13,005 | pass |
+| hsb_mshr | present | 95,117 | not timed | `fill_no_wb_buffer` | 11,432 | pass |
+| hsb_l1 | present | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
+| hsb_sb | before the snoop acceptance rule | 186,190 | 1,316 s | `abc_pattern` | 10,555 | pass |
 
 `make netlist-reset` simulates the small build's whole netlist (453,270 cells
 from `make synth SYN_BUILD=small`, with simulation models of the macros
