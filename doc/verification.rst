@@ -1671,15 +1671,101 @@ Results
 ~~~~~~~
 
 Cells are those of the unit's netlist as the synthesis report counts them,
-macros included. Conversion is the time that Verilator took to read and
-convert the design (elaboration and conversion in the report that it writes
-to ``convert.log``), and the C++ build of the model and the testbench follows
-it. Run time is wall-clock for the test alone. Every figure comes from the
-build and test steps of ``make netlist-test NETLIST_UNIT=<unit>`` on a machine
-shared with other builds, on the RTL before the snoop acceptance rule and the
-L1 error path. hsb_snp, hsb_cfg, hsb_l1 and hsb_mshr were run again on the
-present RTL and passed the same tests, with 5,754, 1,899, 79,966 and 95,117
-cells and 13,700, 8,713, 3,352 and 11,432 test cycles.
+macros included. Conversion is the wall-clock time that Verilator reports in
+``convert.log`` for reading and converting the design, and the C++ build of
+the model and the testbench follows it. Run time is wall-clock for the test
+step alone. Every figure comes from the build and test steps of ``make
+netlist-test NETLIST_UNIT=<unit>`` on a machine shared with other builds.
+The RTL column gives the design of the run, either the present RTL or the
+RTL before the snoop acceptance rule and the L1 error path. The runs of
+hsb_cfg, hsb_snp, hsb_mshr and hsb_l1 on the present RTL were not timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - cells
+     - conversion
+     - C++ build
+     - test cycles
+     - run time
+     - result
+   * - ``hsb_cfg``
+     - present
+     - 1,899
+     - not timed
+     - not timed
+     - 8,713
+     - not timed
+     - pass
+   * - ``hsb_fwd``
+     - present
+     - 1,980
+     - 12 s
+     - 236 s
+     - 12,896
+     - 7 s
+     - pass
+   * - ``hsb_snp``
+     - present
+     - 5,754
+     - not timed
+     - not timed
+     - 13,700
+     - not timed
+     - pass
+   * - ``hsb_grp``
+     - present
+     - 25,201
+     - 54 s
+     - 187 s
+     - 13,220
+     - 7 s
+     - pass
+   * - ``hsb_sq``
+     - present
+     - 34,596
+     - 99 s
+     - 250 s
+     - 13,005
+     - 4 s
+     - pass
+   * - ``hsb_mshr``
+     - present
+     - 95,117
+     - not timed
+     - not timed
+     - 11,432
+     - not timed
+     - pass
+   * - ``hsb_l1``
+     - present
+     - 79,966
+     - not timed
+     - not timed
+     - 3,352
+     - not timed
+     - pass
+   * - ``hsb_sb``
+     - before the snoop acceptance rule
+     - 186,190
+     - 1,316 s
+     - 275 s
+     - 10,555
+     - 6 s
+     - pass
+
+No file of hsb_sb has changed since its run. The hsb_fwd, hsb_grp and hsb_sq
+netlists have the same cell counts as on the earlier RTL, and their test
+cycles differ because other units and the testbench have changed since.
+Each of their runs wrote the same log at gate level as the RTL of the small
+build with the same seed, with the same notes, cover counts and core
+counters, so these netlists ran cycle for cycle like their RTL. Every unit
+did the same on the earlier RTL.
+
+The earlier runs of the four units that were not timed on the present RTL
+took the following times.
 
 .. list-table::
    :header-rows: 1
@@ -1690,68 +1776,30 @@ cells and 13,700, 8,713, 3,352 and 11,432 test cycles.
      - C++ build
      - test cycles
      - run time
-     - result
    * - ``hsb_cfg``
      - 1,895
      - 16 s
      - 192 s
      - 8,509
      - 7 s
-     - pass
-   * - ``hsb_fwd``
-     - 1,980
-     - 23 s
-     - 222 s
-     - 13,060
-     - 10 s
-     - pass
    * - ``hsb_snp``
      - 5,048
      - 23 s
      - 216 s
      - 13,739
      - 7 s
-     - pass
-   * - ``hsb_grp``
-     - 25,201
-     - 53 s
-     - 235 s
-     - 13,016
-     - 10 s
-     - pass
-   * - ``hsb_sq``
-     - 34,596
-     - 85 s
-     - 257 s
-     - 12,783
-     - 5 s
-     - pass
    * - ``hsb_mshr``
      - 121,142
      - 511 s
      - 508 s
      - 11,348
      - 13 s
-     - pass
    * - ``hsb_l1``
      - 80,032
      - 292 s
      - 460 s
      - 3,605
      - 4 s
-     - pass
-   * - ``hsb_sb``
-     - 186,190
-     - 1,316 s
-     - 275 s
-     - 10,555
-     - 6 s
-     - pass
-
-Every test wrote the same log at gate level as on the RTL of the small build
-with the same seed, with the same notes, cover counts and core counters, so
-the netlists ran cycle for cycle like their RTL. With every build in place,
-``make netlist-test`` ran all eight units in 31 s and passed.
 
 Conversion time grows faster than the cell count, and the conversion of
 hsb_sb (22 minutes, 4.7 GB) is the longest step. The hsb_l1 and hsb_sb
@@ -1762,12 +1810,13 @@ Reset from X
 ~~~~~~~~~~~~
 
 ``make netlist-reset`` takes the netlist of the whole small build from
-``make synth SYN_BUILD=small`` (453,270 cells) and runs it in Icarus Verilog
-with the platform's RVT cell views and ``empty.v``. Every net and flop starts
-at X and nothing is initialized. ``rst`` is held for five cycles with every valid input low,
-every ready input high and every address and data input left unknown. The
-test then checks that every control output is known after the last reset
-edge, just after ``rst`` falls and after each of the next 200 edges:
+``make synth SYN_BUILD=small`` and runs it in Icarus Verilog with the
+platform's RVT cell views and ``empty.v``. Every net and flop starts at X and
+nothing is initialized. ``rst`` is held for five cycles with every valid
+input low, every ready input high and every address and data input left
+unknown. The test then checks that every control output is known after the
+last reset edge, just after ``rst`` falls and after each of the next 200
+edges:
 
 * ``s_alloc_ready``, ``s_load_ready``, ``s_load_resp_valid``,
   ``s_mret_valid``, ``s_notice_valid``, ``s_fence_done`` and
@@ -1776,23 +1825,50 @@ edge, just after ``rst`` falls and after each of the next 200 edges:
 * ``m_req_valid``, ``m_rsp_ready``, ``m_rdat_ready``, ``m_snp_ready``,
   ``m_srsp_valid`` and ``m_wdat_valid``
 
+The target reads the netlist that ``make synth SYN_BUILD=small`` writes to
+the same build folder, which must therefore be run first.
+
 .. list-table::
    :header-rows: 1
 
    * - target
+     - RTL
+     - cells
      - result
      - wall-clock time
      - peak memory
+   * - ``make synth SYN_BUILD=small``
+     - present
+     - 426,263
+     - no negative slack (431.8 ps setup at WC, 27.3 ps hold at BC)
+     - 13 min 13 s
+     - 2.1 GB
    * - ``make netlist-reset``
+     - present
+     - 426,263
+     - pass
+     - 1 min 34 s (48 s Icarus compile, 46 s simulation)
+     - 4.7 GB (Icarus compile)
+   * - ``make netlist-reset``
+     - before the overlapped way walk
+     - 453,270
      - pass
      - 8 min 49 s
      - 4.8 GB (Icarus compile)
 
-Verilator was still converting this whole netlist after 75 minutes, before
-any C++ was compiled, which is why the top-level test runs one unit's netlist
-at a time. The reset test was also run on the RTL of the small build in
-Icarus, where it passes, and with ``rst`` never asserted, where it fails with
-unknown control outputs, so the check does detect X.
+The whole netlist of the present RTL is 27,007 cells smaller than the earlier
+one. Over the same changes the standalone hsb_mshr netlist lost 26,025 cells
+with its outbound queue of six lines instead of twelve. Icarus reports that
+it does not support three ``ifnone`` paths of zero delay in the specify block
+of a sequential cell view and skips them, which changes no logic value.
+
+The check detects X. On the present netlist, a copy of the testbench that
+never asserts ``rst``, compiled with the same ``iverilog`` command, fails on
+202 cycles with unknown control outputs (``s_alloc_ready`` among them). The
+reset test also passed on the RTL of the small build in Icarus, on the
+earlier RTL. Verilator was still converting this whole netlist after 75
+minutes, before any C++ was compiled, which is why the top-level test runs
+one unit's netlist at a time.
 
 Coverage
 --------

@@ -340,12 +340,16 @@ of the small build with the same seed.
 | hsb_l1 | present | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
 | hsb_sb | before the snoop acceptance rule | 186,190 | 1,316 s | `abc_pattern` | 10,555 | pass |
 
-`make netlist-reset` simulates the small build's whole netlist (453,270 cells
-from `make synth SYN_BUILD=small`, with simulation models of the macros
-written for this project) in Icarus from X with no initial values, and
+`make netlist-reset` simulates the small build's whole netlist from `make
+synth SYN_BUILD=small`, with simulation models of the macros written for
+this project, in Icarus from X with no initial values. On the present RTL it
 passes: after reset every valid and ready of the core, L2 and snoop ports,
-`s_apb_pready`, `s_apb_pslverr`, fence and AMO completion are known. It was
-not run again on the present RTL.
+`s_apb_pready`, `s_apb_pslverr`, fence and AMO completion are known.
+
+| target | RTL | cells | result | wall-clock | peak memory |
+|---|---|---|---|---|---|
+| `make synth SYN_BUILD=small` | present | 426,263 | no negative slack | 13 min 13 s | 2.1 GB |
+| `make netlist-reset` | present | 426,263 | pass | 1 min 34 s | 4.7 GB |
 
 ## Known issues
 
