@@ -279,8 +279,9 @@ CELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_AO_RV
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 
-$(NETLIST):
-	@echo "no netlist at $@: run make synth SYN_BUILD=small first"; exit 1
+# a stale netlist fails rather than passing for the rtl it was not made from
+$(NETLIST): rtl/*.v rtl/*.vh syn/config.mk
+	@echo "no netlist at $@, or one older than the rtl: run make synth SYN_BUILD=small first"; exit 1
 
 # verilator takes no UDP tables, so its cell models are written by yosys from the
 # same Liberty files that mapped the netlist
