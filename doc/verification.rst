@@ -1826,7 +1826,10 @@ edges:
   ``m_srsp_valid`` and ``m_wdat_valid``
 
 The target reads the netlist that ``make synth SYN_BUILD=small`` writes to
-the same build folder, which must therefore be run first.
+the same build folder, which must therefore be run first. A netlist that is
+missing or older than the RTL or ``syn/config.mk`` stops the target with an
+error and is not synthesized, because the whole small build takes a quarter
+of an hour or more.
 
 .. list-table::
    :header-rows: 1
