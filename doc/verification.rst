@@ -1675,10 +1675,9 @@ macros included. Conversion is the wall-clock time that Verilator reports in
 ``convert.log`` for reading and converting the design, and the C++ build of
 the model and the testbench follows it. Run time is wall-clock for the test
 step alone. Every figure comes from the build and test steps of ``make
-netlist-test NETLIST_UNIT=<unit>`` on a machine shared with other builds.
-The RTL column gives the design of the run, either the present RTL or the
-RTL before the snoop acceptance rule and the L1 error path. The runs of
-hsb_cfg, hsb_snp, hsb_mshr and hsb_l1 on the present RTL were not timed.
+netlist-test NETLIST_UNIT=<unit>`` on a machine shared with other builds,
+and every row is a run of the present RTL. The runs of hsb_cfg, hsb_snp,
+hsb_mshr and hsb_l1 were not timed.
 
 .. list-table::
    :header-rows: 1
@@ -1748,24 +1747,25 @@ hsb_cfg, hsb_snp, hsb_mshr and hsb_l1 on the present RTL were not timed.
      - not timed
      - pass
    * - ``hsb_sb``
-     - before the snoop acceptance rule
+     - present
      - 186,190
-     - 1,316 s
-     - 275 s
+     - 867 s
+     - 298 s
      - 10,555
-     - 6 s
+     - 10 s
      - pass
 
-No file of hsb_sb has changed since its run. The hsb_fwd, hsb_grp and hsb_sq
-netlists have the same cell counts as on the earlier RTL, and their test
-cycles differ because other units and the testbench have changed since.
-Each of their runs wrote the same log at gate level as the RTL of the small
+The hsb_fwd, hsb_grp, hsb_sq and hsb_sb netlists have the same cell counts as
+before the snoop acceptance rule and the L1 error path, which changed none of
+their files. The test cycles of the first three differ from their
+earlier runs because other units and the testbench have changed since. Each
+of the four runs wrote the same log at gate level as the RTL of the small
 build with the same seed, with the same notes, cover counts and core
 counters, so these netlists ran cycle for cycle like their RTL. Every unit
 did the same on the earlier RTL.
 
-The earlier runs of the four units that were not timed on the present RTL
-took the following times.
+The runs of the other four units on the earlier RTL took the following
+times.
 
 .. list-table::
    :header-rows: 1
@@ -1802,9 +1802,9 @@ took the following times.
      - 4 s
 
 Conversion time grows faster than the cell count, and the conversion of
-hsb_sb (22 minutes, 4.7 GB) is the longest step. The hsb_l1 and hsb_sb
-builds took the testbench objects from ccache (``OBJCACHE=ccache``), so their
-C++ build is mostly the model.
+hsb_sb (14 minutes and 4.7 GB, 22 minutes on the earlier run) is the longest
+step. The earlier hsb_l1 build took the testbench objects from ccache
+(``OBJCACHE=ccache``), so its C++ build is mostly the model.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -1828,8 +1828,8 @@ edges:
 The target reads the netlist that ``make synth SYN_BUILD=small`` writes to
 the same build folder, which must therefore be run first. A netlist that is
 missing or older than the RTL or ``syn/config.mk`` stops the target with an
-error and is not synthesized, because the whole small build takes a quarter
-of an hour or more.
+error and is not synthesized, because synthesis of the whole small build
+takes about a quarter of an hour.
 
 .. list-table::
    :header-rows: 1
@@ -1867,9 +1867,9 @@ of a sequential cell view and skips them, which changes no logic value.
 
 The check detects X. On the present netlist, a copy of the testbench that
 never asserts ``rst``, compiled with the same ``iverilog`` command, fails on
-202 cycles with unknown control outputs (``s_alloc_ready`` among them). The
-reset test also passed on the RTL of the small build in Icarus, on the
-earlier RTL. Verilator was still converting this whole netlist after 75
+202 cycles with unknown control outputs (``s_alloc_ready`` among them). On
+the earlier RTL the reset test also passed on the RTL of the small build in
+Icarus. Verilator was still converting this whole netlist after 75
 minutes, before any C++ was compiled, which is why the top-level test runs
 one unit's netlist at a time.
 

@@ -323,11 +323,9 @@ unit's RTL in the small build of the top-level testbench, and runs one
 top-level test with four instances on the home node, the TSO and
 final-memory checks on. The bound checkers that look inside the substituted
 unit are left out, and each run prints which. Every row was measured with
-`make netlist-test NETLIST_UNIT=<unit>` and passes. All rows but hsb_sb are
-runs of the present RTL. The hsb_sb row was run before the snoop acceptance
-rule and the L1 error path, and no file of hsb_sb has changed since. The
-hsb_fwd, hsb_grp and hsb_sq runs wrote the same log at gate level as the RTL
-of the small build with the same seed.
+`make netlist-test NETLIST_UNIT=<unit>` and passes, and every row is a run
+of the present RTL. The hsb_fwd, hsb_grp, hsb_sq and hsb_sb runs wrote the
+same log at gate level as the RTL of the small build with the same seed.
 
 | unit | RTL | cells | conversion | test | cycles | result |
 |---|---|---|---|---|---|---|
@@ -338,7 +336,7 @@ of the small build with the same seed.
 | hsb_sq | present | 34,596 | 99 s | `random_mixed_1` | 13,005 | pass |
 | hsb_mshr | present | 95,117 | not timed | `fill_no_wb_buffer` | 11,432 | pass |
 | hsb_l1 | present | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
-| hsb_sb | before the snoop acceptance rule | 186,190 | 1,316 s | `abc_pattern` | 10,555 | pass |
+| hsb_sb | present | 186,190 | 867 s | `abc_pattern` | 10,555 | pass |
 
 `make netlist-reset` simulates the small build's whole netlist from `make
 synth SYN_BUILD=small`, with simulation models of the macros written for
