@@ -2043,9 +2043,9 @@ hsb_mshr and hsb_l1 were not timed.
      - pass
    * - ``hsb_mshr``
      - present
-     - 95,117
-     - not timed
-     - not timed
+     - 95,154
+     - 235 s
+     - 305 s
      - 11,432
      - not timed
      - pass

@@ -361,7 +361,7 @@ same log at gate level as the RTL of the small build with the same seed.
 | hsb_snp | present | 5,754 | not timed | `dr2_park_full` | 13,700 | pass |
 | hsb_grp | present | 25,201 | 54 s | `random_mixed_2` | 13,220 | pass |
 | hsb_sq | present | 34,596 | 99 s | `random_mixed_1` | 13,005 | pass |
-| hsb_mshr | present | 95,117 | not timed | `fill_no_wb_buffer` | 11,432 | pass |
+| hsb_mshr | present | 95,154 | 235 s | `fill_no_wb_buffer` | 11,432 | pass |
 | hsb_l1 | present | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
 | hsb_sb | present | 186,190 | 867 s | `abc_pattern` | 10,555 | pass |
 
