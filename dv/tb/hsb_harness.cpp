@@ -349,6 +349,7 @@ void Harness::tick() {
       if (top->m_snp_valid) cover["snoop sent in the first cycle after reset"]++;
     }
     firmware[c].sample(tops[c], cycle);
+    if (config.port_sample) config.port_sample(*this, c);
     cores[c].sample(cycle);
     if (tops[c]->s_notice_valid) {
       home.on_notice(c, tops[c]->s_notice_line);
@@ -398,6 +399,7 @@ void Harness::tick() {
       firmware[c].drive(tops[c]);
     }
     cores[c].drive(cycle);
+    if (config.port_drive && !in_reset[c]) config.port_drive(*this, c);
     home.drive(c, tops[c], cycle);
   }
   cycle++;

@@ -596,6 +596,10 @@ struct TestConfig {
   std::function<void(Harness&, int)> on_release;
   std::function<void(Harness&, int)> boot;
   std::function<void(Harness&, int, uint64_t)> on_notice;
+  // a test's own port driver for a block whose core model is idle: sample runs before the core
+  // model samples, drive after it has driven
+  std::function<void(Harness&, int)> port_sample;
+  std::function<void(Harness&, int)> port_drive;
 };
 
 class Harness {
@@ -666,6 +670,7 @@ std::vector<TestCase> reconfig_tests();
 std::vector<TestCase> stress_tests();
 std::vector<TestCase> mutant_tests();
 std::vector<TestCase> reset_snoop_tests();
+std::vector<TestCase> spec_core_tests();
 
 // snoop answer times from the bound answer checker; count covers the snoops that were neither parked
 // nor nacked and were answered before the run ended, largest_ready those that never saw a low ready,

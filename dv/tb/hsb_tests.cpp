@@ -917,5 +917,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : fill_keep_tests()) tests.push_back(test);
   for (TestCase& test : snoop_stall_tests()) tests.push_back(test);
   for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
+  for (TestCase& test : spec_core_tests()) tests.push_back(test);
   return tests;
 }

@@ -1,0 +1,1238 @@
+#include <algorithm>
+#include <functional>
+#include <map>
+#include <memory>
+
+#include "hsb_bits.h"
+#include "hsb_tb.h"
+
+namespace {
+
+constexpr uint32_t kMode = 0x008;
+constexpr uint32_t kDrainTimer = 0x00c;
+constexpr uint32_t kWatermark = 0x010;
+constexpr uint32_t kWayEnable = 0x014;
+constexpr uint32_t kRankCap = 0x018;
+constexpr uint32_t kControl = 0x01c;
+constexpr uint32_t kStatus = 0x020;
+constexpr uint32_t kCntMerge = 0x044;
+constexpr uint32_t kCntWrite = 0x048;
+constexpr uint32_t kCntLock = 0x050;
+constexpr uint32_t kAll = 0xffffffffu;
+
+constexpr int kIndexMask = (1 << kIndexBits) - 1;
+constexpr uint32_t kWatermarkReset = static_cast<uint32_t>(kSbEntries * 3 / 4);
+
+// line addresses of the directed core and of the background
+constexpr uint64_t kScriptBase = 0x90000;
+constexpr uint64_t kBackShared = 0xa0000;
+constexpr uint64_t kBackPrivate = 0xb0000;
+
+Instr amo_op(int op, uint64_t addr, int size, uint64_t operand) {
+  Instr instr;
+  instr.kind = Kind::Amo;
+  instr.amo_op = op;
+  instr.addr = addr;
+  instr.size = size;
+  instr.data = operand;
+  return instr;
+}
+
+// random loads, stores and fences on the other cores
+void background(Harness& h, uint32_t cores, double fence_rate = 0.01) {
+  std::vector<uint64_t> shared;
+  for (uint64_t i = 0; i < 12; ++i) shared.push_back(kBackShared + i * 5);
+  h.checker.add_lines(Pool::Shared, shared);
+  h.home.config.snoop_lines = shared;
+  h.home.config.snoop_rate = 0.01;
+  for (int c = 0; c < kCores; ++c) {
+    if (!(cores & (1u << c))) continue;
+    std::vector<uint64_t> own;
+    for (uint64_t i = 0; i < 24; ++i) own.push_back(kBackPrivate + static_cast<uint64_t>(c) * 0x1000 + i * 7);
+    h.checker.add_lines(Pool::Private, own);
+    for (uint64_t line : own) h.checker.private_owner[line] = c;
+    Harness* harness = &h;
+    h.cores[c].flush_rate = 0.01;
+    h.cores[c].generator = [harness, shared, own, fence_rate](int core, Instr& out) {
+      Random& rng = harness->cores[core].rng;
+      if (rng.chance(fence_rate)) {
+        out = fence();
+        return true;
+      }
+      bool use_shared = rng.chance(0.4);
+      const std::vector<uint64_t>& lines = use_shared ? shared : own;
+      uint64_t line = lines[rng.below(lines.size())];
+      int size = use_shared ? 3 : rng.range(0, 3);
+      uint64_t addr = (line << 6) + (rng.below(64) & ~((1ull << size) - 1));
+      if (rng.chance(0.5)) {
+        out = load(addr, size);
+      } else {
+        out = store(addr, size, rng.next() & (size == 3 ? ~0ull : ((1ull << (8 << size)) - 1)));
+        out.sta_delay = rng.range(0, 6);
+        out.std_delay = rng.range(0, 6);
+      }
+      return true;
+    };
+  }
+}
+
+// one queue entry as the directed core sees it
+struct Entry {
+  Kind kind = Kind::Store;
+  uint64_t addr = 0;
+  int size = 3;
+  uint64_t data = 0;
+  int amo = 0;
+  int index = -1;
+  bool allocated = false;
+  uint64_t alloc_cycle = 0;
+  bool address_sent = false;
+  bool data_sent = false;
+  uint64_t exec_cycle = 0;
+  bool hold_address = false;
+  bool hold_data = false;
+  bool hold_commit = false;
+  bool committed = false;
+  uint64_t commit_cycle = 0;
+  bool flushed = false;
+  bool done = false;
+  uint64_t done_cycle = 0;
+  uint64_t result = 0;
+};
+
+struct LoadRecord {
+  uint64_t addr = 0;
+  int size = 3;
+  int bound = 0;
+  size_t older = 0;
+  bool accepted = false;
+  bool answered = false;
+  int reason = -1;
+  uint64_t value = 0;
+  uint64_t answer_cycle = 0;
+};
+
+class Script;
+using Step = std::function<bool(Script&)>;
+
+// port-level driver of one block: queue entries are allocated, executed and committed in order as
+// soon as the ports allow, unless an entry holds them, and steps add entries, loads and checks
+class Script {
+ public:
+  Harness& h;
+  int core;
+  std::vector<Entry> entries;
+  std::vector<LoadRecord> loads;
+  std::deque<Step> steps;
+  std::map<std::string, uint64_t> values;
+  bool started = false;
+  bool finished = false;
+  bool engine = true;
+  bool hold_alloc = false;
+  bool check_capacity = false;
+  int commit_gap = 0;
+  uint64_t last_commit = 0;
+  uint64_t cycle = 0;
+
+  // this cycle's port actions
+  int alloc_lanes = 0;
+  int sta_lanes = 0;
+  int std_lanes = 0;
+  int commit_lanes = 0;
+  bool flush = false;
+  int flush_index = 0;
+  int load_slot = -1;
+
+  // port state
+  int index_now = 0;
+  bool ready_now = false;
+  int expected_index = -1;
+  int port_load = -1;
+  std::array<int, 256> tag_load{};
+  int next_tag = 0;
+  size_t next_alloc = 0;
+  size_t next_commit = 0;
+  bool amo_outstanding = false;
+  std::vector<std::string> flush_indices;
+  uint64_t apb_noise = 0;
+
+  Script(Harness& harness, int block) : h(harness), core(block) { tag_load.fill(-1); }
+
+  Vhsb_top* top() { return h.tops[core]; }
+
+  size_t push(Kind kind, uint64_t addr, int size, uint64_t data, int amo = 0) {
+    Entry entry;
+    entry.kind = kind;
+    entry.addr = addr;
+    entry.size = size;
+    entry.data = size == 3 ? data : (data & ((1ull << (8 << size)) - 1));
+    entry.amo = amo;
+    entries.push_back(entry);
+    return entries.size() - 1;
+  }
+
+  size_t live_entries() const {
+    size_t count = 0;
+    for (const Entry& entry : entries)
+      if (entry.allocated && !entry.flushed && !entry.committed) count++;
+    return count;
+  }
+
+  // memory as seen after the first `older` entries, bytes that no entry wrote at their initial value
+  uint64_t expected(uint64_t addr, int size, size_t older) const {
+    std::map<uint64_t, uint8_t> bytes;
+    auto byte_at = [&](uint64_t a) {
+      auto it = bytes.find(a);
+      return it != bytes.end() ? it->second : static_cast<uint8_t>(h.checker.init_value(a >> 3) >> (8 * (a & 7)));
+    };
+    for (size_t i = 0; i < older && i < entries.size(); ++i) {
+      const Entry& entry = entries[i];
+      if (entry.flushed || entry.kind == Kind::Fence) continue;
+      if (entry.kind == Kind::Amo) {
+        if (!entry.done) continue;
+        uint64_t old_value = 0;
+        for (int b = (1 << entry.size) - 1; b >= 0; --b) old_value = (old_value << 8) | byte_at(entry.addr + b);
+        uint64_t result = amo_compute(entry.amo, entry.size, old_value, entry.data);
+        for (int b = 0; b < (1 << entry.size); ++b) bytes[entry.addr + b] = static_cast<uint8_t>(result >> (8 * b));
+        continue;
+      }
+      for (int b = 0; b < (1 << entry.size); ++b) bytes[entry.addr + b] = static_cast<uint8_t>(entry.data >> (8 * b));
+    }
+    uint64_t value = 0;
+    for (int b = (1 << size) - 1; b >= 0; --b) value = (value << 8) | byte_at(addr + b);
+    return value;
+  }
+
+  Instr as_instr(const Entry& entry) const {
+    Instr instr;
+    instr.kind = entry.kind;
+    instr.addr = entry.addr;
+    instr.size = entry.size;
+    instr.data = entry.data;
+    instr.amo_op = entry.amo;
+    instr.value = entry.result;
+    return instr;
+  }
+
+  // loads go on port 0; the bound is the index that the next allocation takes
+  int issue_load(uint64_t addr, int size) {
+    if (port_load >= 0 || load_slot >= 0) return -1;
+    LoadRecord record;
+    record.addr = addr;
+    record.size = size;
+    record.bound = (index_now + alloc_lanes) & kIndexMask;
+    record.older = next_alloc;
+    loads.push_back(record);
+    load_slot = static_cast<int>(loads.size()) - 1;
+    return load_slot;
+  }
+
+  void answer(int tag, int reason, uint64_t data) {
+    int slot = tag_load[tag];
+    if (slot < 0) {
+      h.fail("core " + std::to_string(core) + ": load response for tag " + std::to_string(tag) + " with no load");
+      return;
+    }
+    tag_load[tag] = -1;
+    LoadRecord& record = loads[static_cast<size_t>(slot)];
+    record.answered = true;
+    record.reason = reason;
+    record.value = data;
+    record.answer_cycle = cycle;
+    if (reason != 0) return;
+    uint64_t expect = expected(record.addr, record.size, record.older);
+    if (data != expect)
+      h.fail("core " + std::to_string(core) + ": load " + hex(record.addr) + " size " + std::to_string(1 << record.size) +
+             " bound " + std::to_string(record.bound) + " returned " + hex(data) + ", expected " + hex(expect));
+  }
+
+  void sample() {
+    Vhsb_top* t = top();
+    cycle = h.cycle;
+    if (port_load >= 0 && get_field(t->s_load_ready, 0, 1)) {
+      loads[static_cast<size_t>(port_load)].accepted = true;
+      port_load = -1;
+    }
+    for (int p = 0; p < kLoadPorts; ++p)
+      if (get_field(t->s_load_resp_valid, p, 1))
+        answer(static_cast<int>(get_field(t->s_load_resp_id, p * kLoadIdBits, kLoadIdBits)),
+               static_cast<int>(get_field(t->s_load_resp_reason, p * 3, 3)), get_field(t->s_load_resp_data, p * 64, 64));
+    if (t->s_mret_valid) answer(static_cast<int>(t->s_mret_id), static_cast<int>(t->s_mret_reason), t->s_mret_data);
+
+    if (t->s_fence_done) {
+      bool found = false;
+      for (Entry& entry : entries)
+        if (entry.kind == Kind::Fence && entry.committed && !entry.done) {
+          entry.done = true;
+          entry.done_cycle = cycle;
+          found = true;
+          break;
+        }
+      if (!found) h.fail("core " + std::to_string(core) + ": s_fence_done with no committed fence waiting");
+      h.progress();
+    }
+    if (t->s_amo_resp_valid) {
+      Entry* amo = nullptr;
+      size_t position = 0;
+      for (size_t i = 0; i < entries.size(); ++i)
+        if (entries[i].kind == Kind::Amo && entries[i].committed && !entries[i].done) {
+          amo = &entries[i];
+          position = i;
+          break;
+        }
+      if (!amo) {
+        h.fail("core " + std::to_string(core) + ": s_amo_resp_valid with no committed amo");
+        return;
+      }
+      uint64_t expect = expected(amo->addr, amo->size, position);
+      amo->done = true;
+      amo->done_cycle = cycle;
+      amo->result = t->s_amo_resp_data;
+      amo_outstanding = false;
+      if (amo->result != expect)
+        h.fail("core " + std::to_string(core) + ": amo at " + hex(amo->addr) + " returned " + hex(amo->result) +
+               ", expected old value " + hex(expect));
+      h.checker.on_amo(core, as_instr(*amo), cycle);
+      h.progress();
+    }
+  }
+
+  bool stage_alloc(Entry& entry) {
+    if (alloc_lanes >= kCommitWidth || !ready_now) return false;
+    Vhsb_top* t = top();
+    int lane = alloc_lanes++;
+    entry.index = (index_now + lane) & kIndexMask;
+    entry.allocated = true;
+    entry.alloc_cycle = cycle;
+    set_field(t->s_alloc_kind, lane * 2, 2, entry.kind == Kind::Store ? 0 : entry.kind == Kind::Fence ? 1 : 2);
+    set_field(t->s_alloc_amo_op, lane * 4, 4, static_cast<uint64_t>(entry.amo));
+    next_alloc++;
+    return true;
+  }
+
+  bool stage_address(Entry& entry) {
+    if (sta_lanes >= kCommitWidth) return false;
+    Vhsb_top* t = top();
+    int lane = sta_lanes++;
+    set_field(t->s_sta_index, lane * kIndexBits, kIndexBits, static_cast<uint64_t>(entry.index));
+    set_field(t->s_sta_addr, lane * 48, 48, entry.addr);
+    set_field(t->s_sta_size, lane * 2, 2, static_cast<uint64_t>(entry.size));
+    entry.address_sent = true;
+    entry.exec_cycle = cycle;
+    return true;
+  }
+
+  bool stage_data(Entry& entry) {
+    if (std_lanes >= kCommitWidth) return false;
+    Vhsb_top* t = top();
+    int lane = std_lanes++;
+    set_field(t->s_std_index, lane * kIndexBits, kIndexBits, static_cast<uint64_t>(entry.index));
+    set_field(t->s_std_data, lane * 64, 64, entry.data);
+    entry.data_sent = true;
+    entry.exec_cycle = cycle;
+    return true;
+  }
+
+  bool committable(const Entry& entry) const {
+    if (!entry.allocated || entry.flushed || entry.committed || entry.hold_commit || amo_outstanding) return false;
+    if (entry.kind == Kind::Fence) return true;
+    return entry.address_sent && entry.data_sent && entry.exec_cycle < cycle;
+  }
+
+  bool stage_commit(Entry& entry) {
+    if (commit_lanes >= kCommitWidth || !committable(entry)) return false;
+    if (entry.kind == Kind::Amo && commit_lanes != 0) return false;
+    commit_lanes++;
+    entry.committed = true;
+    entry.commit_cycle = cycle + 1;
+    if (entry.kind == Kind::Store) h.checker.on_commit(core, as_instr(entry), cycle + 1);
+    if (entry.kind == Kind::Amo) amo_outstanding = true;
+    h.progress();
+    return true;
+  }
+
+  // frees the entry and every younger one, the allocations of this cycle included
+  void stage_flush(size_t first) {
+    flush = true;
+    flush_index = entries[first].index;
+    for (size_t i = first; i < entries.size(); ++i)
+      if (entries[i].allocated && !entries[i].flushed) {
+        if (entries[i].committed) h.fail("script flushes a committed entry");
+        entries[i].flushed = true;
+      }
+  }
+
+  void run_engine() {
+    while (next_commit < entries.size() &&
+           (entries[next_commit].flushed || (entries[next_commit].committed && entries[next_commit].kind != Kind::Amo) ||
+            (entries[next_commit].kind == Kind::Amo && entries[next_commit].done)))
+      next_commit++;
+    if (!engine) return;
+    for (size_t i = next_commit; i < entries.size(); ++i) {
+      Entry& entry = entries[i];
+      if (entry.flushed || (entry.committed && entry.kind != Kind::Amo)) continue;
+      if (entry.committed) break;
+      if (commit_gap && (commit_lanes || cycle < last_commit + static_cast<uint64_t>(commit_gap))) break;
+      if (!stage_commit(entry)) break;
+      last_commit = cycle;
+      if (entry.kind == Kind::Amo) break;
+    }
+    while (!flush && !hold_alloc && next_alloc < entries.size())
+      if (!stage_alloc(entries[next_alloc])) break;
+    for (size_t i = next_commit; i < next_alloc; ++i) {
+      Entry& entry = entries[i];
+      if (entry.flushed || entry.kind == Kind::Fence || entry.alloc_cycle >= cycle) continue;
+      if (!entry.address_sent && !entry.hold_address) stage_address(entry);
+      if (!entry.data_sent && !entry.hold_data) stage_data(entry);
+    }
+  }
+
+  void drive() {
+    Vhsb_top* t = top();
+    cycle = h.cycle;
+    index_now = static_cast<int>(t->s_alloc_index) & kIndexMask;
+    ready_now = t->s_alloc_ready;
+    if (expected_index >= 0 && index_now != expected_index)
+      h.fail("core " + std::to_string(core) + ": s_alloc_index " + std::to_string(index_now) + ", expected " +
+             std::to_string(expected_index) + " after the allocations before it");
+    if (check_capacity) {
+      size_t live = live_entries();
+      bool free_enough = static_cast<int>(kSqEntries - live) >= kCommitWidth;
+      if (ready_now != free_enough)
+        h.fail("core " + std::to_string(core) + ": s_alloc_ready " + std::to_string(ready_now) + " with " +
+               std::to_string(live) + " of " + std::to_string(kSqEntries) + " entries in use");
+    }
+    alloc_lanes = sta_lanes = std_lanes = commit_lanes = 0;
+    flush = false;
+    load_slot = -1;
+    assign_port(t->s_alloc_kind, 0);
+    assign_port(t->s_alloc_amo_op, 0);
+
+    if (started && !finished) {
+      int guard = 0;
+      while (!steps.empty() && guard++ < 16 && !h.failed) {
+        if (!steps.front()(*this)) break;
+        steps.pop_front();
+        h.progress();
+      }
+      if (steps.empty()) finished = true;
+    }
+    run_engine();
+
+    assign_port(t->s_alloc_valid, (1u << alloc_lanes) - 1);
+    assign_port(t->s_sta_valid, (1u << sta_lanes) - 1);
+    assign_port(t->s_std_valid, (1u << std_lanes) - 1);
+    assign_port(t->s_commit_valid, (1u << commit_lanes) - 1);
+    t->s_flush_valid = flush;
+    assign_port(t->s_flush_index, static_cast<uint64_t>(flush_index));
+    if (flush) {
+      expected_index = -1;
+    } else {
+      expected_index = (index_now + alloc_lanes) & kIndexMask;
+    }
+
+    if (load_slot >= 0) {
+      int tag = next_tag;
+      for (int i = 0; i < 256 && tag_load[tag] >= 0; ++i) tag = (tag + 1) & 255;
+      next_tag = (tag + 1) & 255;
+      tag_load[tag] = load_slot;
+      port_load = load_slot;
+      set_field(t->s_load_id, 0, kLoadIdBits, static_cast<uint64_t>(tag));
+      LoadRecord& record = loads[static_cast<size_t>(load_slot)];
+      set_field(t->s_load_addr, 0, 48, record.addr);
+      set_field(t->s_load_size, 0, 2, static_cast<uint64_t>(record.size));
+      set_field(t->s_load_sq_bound, 0, kIndexBits, static_cast<uint64_t>(record.bound));
+    }
+    assign_port(t->s_load_valid, port_load >= 0 ? 1 : 0);
+
+    // the block ignores PSTRB and PPROT, so each access of the firmware gets random ones
+    if (!t->s_apb_penable) apb_noise = (cycle * 0x9e3779b97f4a7c15ull) >> 40;
+    t->s_apb_pstrb = static_cast<uint8_t>(apb_noise & 0xf);
+    t->s_apb_pprot = static_cast<uint8_t>((apb_noise >> 4) & 0x7);
+  }
+
+  // step builders
+  void then(Step step) { steps.push_back(std::move(step)); }
+
+  void wait(uint64_t cycles) {
+    auto until = std::make_shared<uint64_t>(0);
+    then([until, cycles](Script& s) {
+      if (!*until) *until = s.cycle + cycles;
+      return s.cycle >= *until;
+    });
+  }
+
+  void store(uint64_t addr, int size, uint64_t data) {
+    then([addr, size, data](Script& s) {
+      s.push(Kind::Store, addr, size, data);
+      return true;
+    });
+  }
+
+  void committed() {
+    then([](Script& s) {
+      for (const Entry& entry : s.entries)
+        if (!entry.flushed && !entry.committed) return false;
+      return !s.amo_outstanding;
+    });
+  }
+
+  // a fence after everything so far, then its s_fence_done
+  void fenced() {
+    auto slot = std::make_shared<size_t>(0);
+    then([slot](Script& s) {
+      *slot = s.push(Kind::Fence, 0, 0, 0);
+      return true;
+    });
+    then([slot](Script& s) { return s.entries[*slot].done; });
+  }
+
+  // a load that is issued again after every replay until it returns data
+  void load_value(uint64_t addr, int size) {
+    auto slot = std::make_shared<int>(-1);
+    auto again = std::make_shared<uint64_t>(0);
+    then([slot, again, addr, size](Script& s) {
+      if (*slot >= 0) {
+        LoadRecord& record = s.loads[static_cast<size_t>(*slot)];
+        if (!record.answered) return false;
+        if (record.reason == 0) return true;
+        *slot = -1;
+        *again = s.cycle + 3;
+      }
+      if (s.cycle < *again) return false;
+      *slot = s.issue_load(addr, size);
+      return false;
+    });
+  }
+
+  void apb_done() {
+    then([](Script& s) { return s.h.firmware[s.core].idle(); });
+  }
+
+  void read_into(uint32_t addr, const std::string& key) {
+    then([addr, key](Script& s) {
+      s.h.firmware[s.core].read_any(addr, [&s, key](uint32_t value, bool) { s.values[key] = value; });
+      return true;
+    });
+    apb_done();
+  }
+
+  void write(uint32_t addr, uint32_t data, bool expect_error = false) {
+    then([addr, data, expect_error](Script& s) {
+      s.h.firmware[s.core].write(addr, data, expect_error);
+      return true;
+    });
+    apb_done();
+  }
+
+  void check(std::function<void(Script&)> body) {
+    then([body](Script& s) {
+      body(s);
+      return true;
+    });
+  }
+};
+
+// the script drives block `core`, whose core model stays idle, and starts once the other cores run
+TestConfig script_test(const std::string& name, uint64_t seed, uint64_t cycles,
+                       std::function<void(Harness&, Script&)> build, int core = 0) {
+  TestConfig config;
+  config.name = name;
+  config.seed = seed;
+  config.stimulus_cycles = cycles;
+  config.max_cycles = cycles * 4 + 60000;
+  config.active_cores = 0xfu & ~(1u << core);
+  auto script = std::make_shared<std::unique_ptr<Script>>();
+  config.setup = [script, build, core](Harness& h) {
+    *script = std::make_unique<Script>(h, core);
+    background(h, 0xfu & ~(1u << core));
+    build(h, **script);
+  };
+  config.port_sample = [script, core](Harness&, int block) {
+    if (block == core && *script) (*script)->sample();
+  };
+  config.port_drive = [script, core](Harness& h, int block) {
+    if (block != core || !*script) return;
+    Script& s = **script;
+    if (!s.started && h.cores[(core + 1) % kCores].running) s.started = true;
+    s.drive();
+    if (s.finished) h.stop_stimulus = true;
+  };
+  config.finish = [script, core](Harness& h) {
+    Script& s = **script;
+    if (!s.finished) h.fail("script stopped with " + std::to_string(s.steps.size()) + " steps left");
+
+    // counters read after the run against what the ports saw
+    for (int c = 0; c < kCores; ++c) {
+      uint32_t nacks = h.regs[c][0x058 >> 2];
+      if (nacks != static_cast<uint32_t>(h.home.ports[c].snoops_nacked))
+        h.fail("core " + std::to_string(c) + ": CNT_NACK reads " + std::to_string(nacks) + " after " +
+               std::to_string(h.home.ports[c].snoops_nacked) + " SnpNack responses");
+    }
+    uint64_t stores = 0;
+    bool amos = false;
+    for (const Entry& entry : s.entries) {
+      if (entry.kind == Kind::Store && entry.committed) stores++;
+      if (entry.kind == Kind::Amo) amos = true;
+    }
+    uint32_t commits = h.regs[core][0x040 >> 2];
+    if (!amos && commits != static_cast<uint32_t>(stores))
+      h.fail("CNT_COMMIT reads " + std::to_string(commits) + " after " + std::to_string(stores) + " committed stores");
+    if (!s.flush_indices.empty()) {
+      std::string text = "s_alloc_index after each flush (flushed index, index next cycle):";
+      for (const std::string& item : s.flush_indices) text += " " + item;
+      h.note(text);
+    }
+  };
+  return config;
+}
+
+void private_lines(Harness& h, int core, uint64_t first, uint64_t count, uint64_t stride = 1) {
+  std::vector<uint64_t> lines;
+  for (uint64_t i = 0; i < count; ++i) lines.push_back(first + i * stride);
+  h.checker.add_lines(Pool::Private, lines);
+  for (uint64_t line : lines) h.checker.private_owner[line] = core;
+}
+
+// entries that have no execution writes and so can never leave the queue, pushed until it is full
+void fill_queue(Script& s, uint64_t line, std::shared_ptr<size_t> first, const std::string& what) {
+  s.then([line, first](Script& t) {
+    *first = t.entries.size();
+    for (int i = 0; i < kSqEntries + 2 * kCommitWidth; ++i) {
+      size_t slot = t.push(Kind::Store, (line << 6) + 8 * static_cast<uint64_t>(i % 8), 3, 0x5100 + static_cast<uint64_t>(i));
+      t.entries[slot].hold_address = true;
+      t.entries[slot].hold_data = true;
+      t.entries[slot].hold_commit = true;
+    }
+    t.check_capacity = true;
+    return true;
+  });
+  s.wait(40);
+  s.check([what](Script& t) {
+    t.check_capacity = false;
+    int live = static_cast<int>(t.live_entries());
+    if (live > kSqEntries || live <= kSqEntries - kCommitWidth)
+      t.h.fail(what + ": the queue took " + std::to_string(live) + " entries before s_alloc_ready fell, expected " +
+               std::to_string(kSqEntries - kCommitWidth + 1) + " to " + std::to_string(kSqEntries));
+  });
+}
+
+// unallocated entries are dropped after a flush, and the index of the next cycle is logged
+void after_flush(Script& s) {
+  s.then([](Script& t) {
+    t.entries.erase(t.entries.begin() + static_cast<long>(t.next_alloc), t.entries.end());
+    return true;
+  });
+  s.wait(1);
+  s.then([](Script& t) {
+    t.flush_indices.back() += std::to_string(t.index_now);
+    t.hold_alloc = false;
+    t.engine = true;
+    return true;
+  });
+}
+
+// SQ capacity, index order, flushes with allocations and commits in the same cycle
+TestConfig sq_capacity_flush(const std::string& name, uint64_t seed) {
+  return script_test(name, seed, 40000, [](Harness& h, Script& s) {
+    const uint64_t x = kScriptBase + 1;
+    const uint64_t y = kScriptBase + 2;
+    const uint64_t spare = kScriptBase + 3;
+    private_lines(h, 0, kScriptBase + 1, 3);
+
+    for (int round = 0; round < 4; ++round) {
+      const int keep = 2 + round;
+      auto first = std::make_shared<size_t>(0);
+      auto second = std::make_shared<size_t>(0);
+      s.fenced();
+      s.wait(50);
+
+      // full queue, then a flush of all but keep + 1 entries
+      fill_queue(s, spare, first, "empty queue");
+      s.then([first, keep](Script& t) {
+        t.hold_alloc = true;
+        t.stage_flush(*first + static_cast<size_t>(keep) + 1);
+        t.flush_indices.push_back(std::to_string(t.flush_index) + "->");
+        return true;
+      });
+      after_flush(s);
+
+      // a flush of the youngest entry with W allocations in its cycle frees them all
+      s.then([first, keep](Script& t) {
+        t.hold_alloc = true;
+        if (!t.ready_now) return false;
+        for (int lane = 0; lane < kCommitWidth; ++lane)
+          t.stage_alloc(t.entries[t.push(Kind::Store, (0x90003ull << 6) + 8, 3, 0x77)]);
+        t.stage_flush(*first + static_cast<size_t>(keep));
+        t.flush_indices.push_back(std::to_string(t.flush_index) + "+alloc->");
+        return true;
+      });
+      after_flush(s);
+      fill_queue(s, spare, second, "queue after a flush with allocations in its cycle");
+
+      // the kept entries become stores to x and y once the fill is flushed
+      s.then([second, first, keep, x, y, round](Script& t) {
+        t.hold_alloc = true;
+        t.stage_flush(*second);
+        t.flush_indices.push_back(std::to_string(t.flush_index) + "->");
+        for (int i = 0; i < keep; ++i) {
+          Entry& entry = t.entries[*first + static_cast<size_t>(i)];
+          entry.addr = i % 2 ? (y << 6) + 8 * static_cast<uint64_t>(round) : (x << 6) + 8 * static_cast<uint64_t>(i);
+          entry.size = i == 2 ? 1 : 3;
+          entry.data = (0x1111111111111111ull * static_cast<uint64_t>(i + 1)) ^ static_cast<uint64_t>(round << 8);
+          if (entry.size == 1) entry.data &= 0xffff;
+          entry.hold_address = false;
+          entry.hold_data = false;
+        }
+        return true;
+      });
+      after_flush(s);
+      s.then([first, keep](Script& t) {
+        for (int i = 0; i < keep; ++i) {
+          const Entry& entry = t.entries[*first + static_cast<size_t>(i)];
+          if (!entry.address_sent || !entry.data_sent || entry.exec_cycle >= t.cycle) return false;
+        }
+        return true;
+      });
+
+      // commits of the oldest kept entries, a flush of the others and W allocations, all in one cycle
+      s.then([first, keep](Script& t) {
+        t.engine = false;
+        if (!t.ready_now) return false;
+        int commits = std::min(kCommitWidth, keep - 1);
+        for (int i = 0; i < commits; ++i) {
+          Entry& entry = t.entries[*first + static_cast<size_t>(i)];
+          entry.hold_commit = false;
+          if (!t.stage_commit(entry)) t.h.fail("script could not commit a kept entry");
+        }
+        for (int lane = 0; lane < kCommitWidth; ++lane)
+          t.stage_alloc(t.entries[t.push(Kind::Store, (0x90001ull << 6) + 56, 3, 0xdead)]);
+        t.stage_flush(*first + static_cast<size_t>(commits));
+        t.flush_indices.push_back(std::to_string(t.flush_index) + "+commit+alloc->");
+        return true;
+      });
+      after_flush(s);
+      for (int word = 0; word < 8; ++word) s.load_value((x << 6) + 8 * static_cast<uint64_t>(word), 3);
+      s.load_value((y << 6) + 8 * static_cast<uint64_t>(round), 3);
+      s.store((y << 6) + 8 * static_cast<uint64_t>(round), 3, 0xabcd0000ull + static_cast<uint64_t>(round));
+      s.load_value((y << 6) + 8 * static_cast<uint64_t>(round), 3);
+      s.load_value((x << 6) + 4, 2);
+    }
+    s.fenced();
+  });
+}
+
+// two stores of one cycle to one line or one byte take effect in lane order
+TestConfig two_lanes_one_line(const std::string& name, uint64_t seed) {
+  return script_test(name, seed, 40000, [](Harness& h, Script& s) {
+    const uint64_t x = kScriptBase + 0x10;
+    const uint64_t y = kScriptBase + 0x10 + static_cast<uint64_t>(kL1Sets) * kL1Ways;
+    private_lines(h, 0, x, 1);
+    private_lines(h, 0, y, 1);
+    auto rng = std::make_shared<Random>(0x5eed);
+    for (int round = 0; round < 120; ++round) {
+      s.then([rng, x, y, round](Script& t) {
+        Random& r = *rng;
+        uint64_t base = (r.chance(0.5) ? x : y) << 6;
+        int first_size = r.range(0, 3);
+        uint64_t first = base + (r.below(64) & ~((1ull << first_size) - 1));
+        int second_size = r.range(0, 3);
+        uint64_t second;
+        switch (round % 3) {
+          case 0:
+            // same bytes, or bytes inside the first store
+            second = (first & ~7ull) + (r.below(8) & ~((1ull << second_size) - 1));
+            break;
+          case 1:
+            second = base + (r.below(64) & ~((1ull << second_size) - 1));
+            break;
+          default:
+            second = ((base >> 6 == x ? y : x) << 6) + (first & 63 & ~((1ull << second_size) - 1));
+            break;
+        }
+        size_t a = t.push(Kind::Store, first, first_size, r.next());
+        size_t b = t.push(Kind::Store, second, second_size, r.next());
+        t.entries[a].hold_commit = true;
+        t.entries[b].hold_commit = true;
+        return true;
+      });
+      s.then([](Script& t) {
+        size_t n = t.entries.size();
+        Entry& a = t.entries[n - 2];
+        Entry& b = t.entries[n - 1];
+        if (!a.address_sent || !a.data_sent || !b.address_sent || !b.data_sent || a.exec_cycle >= t.cycle ||
+            b.exec_cycle >= t.cycle)
+          return false;
+        a.hold_commit = false;
+        b.hold_commit = false;
+        return true;
+      });
+      s.committed();
+      if (round % 3 == 2) {
+        for (int word = 0; word < 8; ++word) {
+          s.load_value((x << 6) + 8 * static_cast<uint64_t>(word), 3);
+          s.load_value((y << 6) + 8 * static_cast<uint64_t>(word), 3);
+        }
+      }
+      if (round % 10 == 9) {
+        // two fences that commit together get one s_fence_done each
+        auto pair = std::make_shared<size_t>(0);
+        s.then([pair](Script& t) {
+          *pair = t.push(Kind::Fence, 0, 0, 0);
+          t.push(Kind::Fence, 0, 0, 0);
+          return true;
+        });
+        s.then([pair](Script& t) { return t.entries[*pair].done && t.entries[*pair + 1].done; });
+        s.check([pair](Script& t) {
+          const Entry& first = t.entries[*pair];
+          const Entry& second = t.entries[*pair + 1];
+          if (first.commit_cycle == second.commit_cycle) t.h.cover["two fences committed in one cycle"]++;
+          if (first.done_cycle >= second.done_cycle)
+            t.h.fail("s_fence_done of two fences in cycles " + std::to_string(first.done_cycle) + " and " +
+                     std::to_string(second.done_cycle));
+        });
+      }
+    }
+    s.fenced();
+    for (int word = 0; word < 8; ++word) s.load_value((x << 6) + 8 * static_cast<uint64_t>(word), 3);
+    s.check([](Script& t) {
+      size_t pairs = 0;
+      for (size_t i = 0; i + 1 < t.entries.size(); ++i)
+        if (t.entries[i].kind == Kind::Store && t.entries[i + 1].kind == Kind::Store &&
+            t.entries[i].commit_cycle == t.entries[i + 1].commit_cycle)
+          pairs++;
+      t.h.note("store pairs committed in one cycle " + std::to_string(pairs));
+      if (kCommitWidth > 1 && pairs < 100) t.h.fail("only " + std::to_string(pairs) + " store pairs committed in one cycle");
+      if (kCommitWidth > 1 && !t.h.cover["two fences committed in one cycle"])
+        t.h.fail("cover point not reached: two fences committed in one cycle");
+    });
+  });
+}
+
+// counters over one store sequence to owned lines, closed by a fence: every SB entry is one lock and
+// one line write, so both rise by the stores less the merges
+void merge_sequence(Script& s, const std::string& what, const std::vector<uint64_t>& lines, int expect) {
+  auto before = std::make_shared<std::array<uint32_t, 3>>();
+  s.read_into(kCntMerge, "merge");
+  s.read_into(kCntLock, "lock");
+  s.read_into(kCntWrite, "write");
+  s.check([before](Script& t) {
+    *before = {static_cast<uint32_t>(t.values["merge"]), static_cast<uint32_t>(t.values["lock"]),
+               static_cast<uint32_t>(t.values["write"])};
+  });
+  s.then([lines](Script& t) {
+    std::map<uint64_t, uint64_t> word;
+    for (uint64_t line : lines) {
+      uint64_t offset = 8 * (word[line]++ % 8);
+      t.push(Kind::Store, (line << 6) + offset, 3, (line << 16) ^ (offset << 8) ^ t.entries.size());
+    }
+    return true;
+  });
+  s.committed();
+  s.wait(40);
+  s.fenced();
+  s.wait(20);
+  s.read_into(kCntMerge, "merge");
+  s.read_into(kCntLock, "lock");
+  s.read_into(kCntWrite, "write");
+  s.check([before, what, expect, lines](Script& t) {
+    int merges = static_cast<int>(static_cast<uint32_t>(t.values["merge"]) - (*before)[0]);
+    int locks = static_cast<int>(static_cast<uint32_t>(t.values["lock"]) - (*before)[1]);
+    int writes = static_cast<int>(static_cast<uint32_t>(t.values["write"]) - (*before)[2]);
+    int entries = static_cast<int>(lines.size()) - expect;
+    t.h.note(what + ": " + std::to_string(merges) + " merges, " + std::to_string(locks) + " locks, " +
+             std::to_string(writes) + " line writes");
+    if (merges != expect)
+      t.h.fail(what + ": CNT_MERGE rose by " + std::to_string(merges) + ", expected " + std::to_string(expect));
+    else if (locks != entries || writes != entries)
+      t.h.fail(what + ": CNT_LOCK rose by " + std::to_string(locks) + " and CNT_WRITE by " + std::to_string(writes) +
+               ", expected " + std::to_string(entries) + " each");
+  });
+}
+
+// a lone store, a register write that seals the open region, then two stores to the first line
+void sealed_by_write(Script& s, const std::string& what, uint32_t addr, uint32_t data, uint64_t a, uint64_t b,
+                     bool wait_done) {
+  auto before = std::make_shared<uint32_t>(0);
+  s.read_into(kCntMerge, "merge");
+  s.check([before](Script& t) { *before = static_cast<uint32_t>(t.values["merge"]); });
+  s.store(a << 6, 3, 11);
+  s.store(b << 6, 3, 12);
+  s.committed();
+  s.wait(40);
+  s.write(addr, data);
+  if (wait_done) {
+    s.then([](Script& t) {
+      t.h.firmware[t.core].wait_done();
+      return true;
+    });
+    s.apb_done();
+  }
+  s.store((a << 6) + 8, 3, 13);
+  s.committed();
+  s.wait(20);
+  s.store((a << 6) + 16, 3, 14);
+  s.committed();
+  s.wait(20);
+  s.fenced();
+  s.wait(20);
+  s.read_into(kCntMerge, "merge");
+  s.check([before, what](Script& t) {
+    int merges = static_cast<int>(static_cast<uint32_t>(t.values["merge"]) - *before);
+    t.h.note(what + ": " + std::to_string(merges) + " merges");
+    if (merges != 1) t.h.fail(what + ": CNT_MERGE rose by " + std::to_string(merges) + ", expected 1");
+  });
+}
+
+TestConfig merge_counts(const std::string& name, uint64_t seed) {
+  return script_test(name, seed, 60000, [](Harness& h, Script& s) {
+    const int cap = h.boot_cap();
+    const uint64_t modulus = 1ull << cap;
+    const uint64_t base = kScriptBase + 0x400;
+    const uint64_t a = base + 1;
+    const uint64_t b = base + 2;
+    const uint64_t c = base + 3;
+    const uint64_t d = base + 4;
+    const uint64_t p = base + 5;
+    const uint64_t q = base + 6;
+    const uint64_t r = p + modulus;
+    private_lines(h, 0, base, 64);
+    private_lines(h, 0, r, 1);
+
+    // every line owned before the counts; stores then reach the SB a few cycles apart, so no two
+    // arrive in one cycle, and only the sealing rules under test apply
+    s.then([base, r](Script& t) {
+      for (uint64_t i = 0; i < 64; ++i) t.push(Kind::Store, ((base + i) << 6) + 56, 3, i);
+      t.push(Kind::Store, (r << 6) + 56, 3, 0);
+      return true;
+    });
+    s.fenced();
+    s.check([](Script& t) { t.commit_gap = 4; });
+    s.write(kDrainTimer, 0xffff);
+    s.write(kWatermark, static_cast<uint32_t>(kSbEntries));
+
+    merge_sequence(s, "groups: a b a", {a, b, a}, 1);
+    merge_sequence(s, "groups: a a a a", {a, a, a, a}, 3);
+    merge_sequence(s, "groups: p r p with p and r of one rank", {p, r, p}, 0);
+    merge_sequence(s, "groups: p q p r q", {p, q, p, r, q}, 1);
+    std::vector<uint64_t> many;
+    for (int i = 0; i <= kGroupLines; ++i) many.push_back(base + 8 + static_cast<uint64_t>(i));
+    many.push_back(many.front());
+    merge_sequence(s, "groups: GROUP_LINES + 1 lines, then the first", many, 0);
+
+    // watermark of 4
+    s.write(kWatermark, 4);
+    merge_sequence(s, "watermark 4: a b c a", {a, b, c, a}, 1);
+    merge_sequence(s, "watermark 4: a b c d a", {a, b, c, d, a}, 0);
+    s.write(kWatermark, static_cast<uint32_t>(kSbEntries));
+
+    // drain timer: an entry older than the timer is sealed, a younger one is not
+    s.write(kDrainTimer, 200);
+    {
+      auto before = std::make_shared<uint32_t>(0);
+      s.read_into(kCntMerge, "merge");
+      s.check([before](Script& t) { *before = static_cast<uint32_t>(t.values["merge"]); });
+      s.store(a << 6, 3, 1);
+      s.committed();
+      s.wait(20);
+      s.store((a << 6) + 8, 3, 2);
+      s.committed();
+      s.wait(400);
+      s.store((a << 6) + 16, 3, 3);
+      s.committed();
+      s.wait(20);
+      s.fenced();
+      s.wait(20);
+      s.read_into(kCntMerge, "merge");
+      s.check([before](Script& t) {
+        int merges = static_cast<int>(static_cast<uint32_t>(t.values["merge"]) - *before);
+        t.h.note("drain timer 200: a, a after 20 cycles, a after 400: " + std::to_string(merges) + " merges");
+        if (merges != 1) t.h.fail("drain timer 200: CNT_MERGE rose by " + std::to_string(merges) + ", expected 1");
+      });
+    }
+    s.write(kDrainTimer, 0xffff);
+
+    // a MODE write and a change seal the open region
+    sealed_by_write(s, "MODE write between a b and a a", kMode, 2, a, b, false);
+    sealed_by_write(s, "RANK_CAP write of its value between a b and a a", kRankCap, static_cast<uint32_t>(cap), a, b, true);
+
+    // youngest entry only, then no coalescing
+    s.write(kMode, 1);
+    merge_sequence(s, "mode 1: a b a a", {a, b, a, a}, 1);
+    merge_sequence(s, "mode 1: a a b b", {a, a, b, b}, 2);
+    merge_sequence(s, "mode 1: p q p", {p, q, p}, 0);
+    s.write(kMode, 0);
+    merge_sequence(s, "mode 0: a a b b", {a, a, b, b}, 0);
+    s.write(kMode, 2);
+
+    // narrow mode from a change of M, kept when M returns, until COMMIT
+    s.write(kRankCap, static_cast<uint32_t>(cap - 1));
+    s.then([](Script& t) {
+      t.h.firmware[t.core].wait_done();
+      t.h.firmware[t.core].read(kStatus, 0x4, 0x4);
+      return true;
+    });
+    s.apb_done();
+    merge_sequence(s, "narrow: a b a a", {a, b, a, a}, 1);
+    merge_sequence(s, "narrow: p q p", {p, q, p}, 0);
+    s.write(kRankCap, static_cast<uint32_t>(cap));
+    s.then([cap](Script& t) {
+      t.h.firmware[t.core].wait_done();
+      t.h.firmware[t.core].read(kStatus, (static_cast<uint32_t>(cap) << 8) | 0x4u, 0xf04);
+      return true;
+    });
+    s.apb_done();
+    merge_sequence(s, "narrow with M restored: a b a a", {a, b, a, a}, 1);
+    s.write(kControl, 1);
+    s.then([](Script& t) {
+      t.h.firmware[t.core].read(kStatus, 0x0, 0x4);
+      return true;
+    });
+    s.apb_done();
+    merge_sequence(s, "groups after COMMIT: a b a", {a, b, a}, 1);
+    s.write(kDrainTimer, 64);
+    s.write(kWatermark, kWatermarkReset);
+  });
+}
+
+// loads behind an older store without address, or an uncommitted AMO, to other lines
+TestConfig replay_other_line(const std::string& name, uint64_t seed) {
+  return script_test(name, seed, 40000, [](Harness& h, Script& s) {
+    const uint64_t x = kScriptBase + 0x20;
+    const uint64_t y = kScriptBase + 0x21;
+    private_lines(h, 0, x, 2);
+
+    // tally of the reasons a load got while the condition held
+    auto tally = std::make_shared<std::map<std::string, std::map<int, int>>>();
+    auto probe = [tally](Script& script, const std::string& what, uint64_t addr, int size, std::function<bool(int)> allowed,
+                         int tries) {
+      for (int i = 0; i < tries; ++i) {
+        auto slot = std::make_shared<int>(-1);
+        script.then([slot, addr, size](Script& t) {
+          *slot = t.issue_load(addr, size);
+          return *slot >= 0;
+        });
+        script.then([slot, tally, what, allowed](Script& t) {
+          LoadRecord& record = t.loads[static_cast<size_t>(*slot)];
+          if (!record.answered) return false;
+          (*tally)[what][record.reason]++;
+          if (!allowed(record.reason))
+            t.h.fail(what + ": load " + hex(record.addr) + " answered with reason " + std::to_string(record.reason));
+          return true;
+        });
+        script.wait(4);
+      }
+    };
+
+    for (int round = 0; round < 6; ++round) {
+      uint64_t word = 8 * static_cast<uint64_t>(round % 8);
+      s.store((x << 6) + word, 3, 0x1000 + static_cast<uint64_t>(round));
+      s.store((y << 6) + word, 3, 0x2000 + static_cast<uint64_t>(round));
+      s.fenced();
+      s.load_value((x << 6) + word, 3);
+
+      // an older store to y without its address
+      auto held = std::make_shared<size_t>(0);
+      s.then([held, y, word, round](Script& t) {
+        *held = t.push(Kind::Store, (y << 6) + word, 3, 0x3000 + static_cast<uint64_t>(round));
+        t.entries[*held].hold_address = true;
+        return true;
+      });
+      s.then([held](Script& t) { return t.entries[*held].data_sent && t.entries[*held].exec_cycle < t.cycle; });
+      probe(s, "older store without address", (x << 6) + word, 3, [](int reason) { return reason == 3; }, 4);
+      s.check([held](Script& t) { t.entries[*held].hold_address = false; });
+      s.load_value((x << 6) + word, 3);
+      s.committed();
+
+      // an older store to y without its data covers no byte of the load
+      s.then([held, y, word, round](Script& t) {
+        *held = t.push(Kind::Store, (y << 6) + word, 3, 0x4000 + static_cast<uint64_t>(round));
+        t.entries[*held].hold_data = true;
+        return true;
+      });
+      s.then([held](Script& t) { return t.entries[*held].address_sent && t.entries[*held].exec_cycle < t.cycle; });
+      probe(s, "older store to another line without data", (x << 6) + word, 3,
+            [](int reason) { return reason == 0 || reason > 4; }, 4);
+      s.check([held](Script& t) { t.entries[*held].hold_data = false; });
+      s.committed();
+
+      // an older AMO to y, executed but not committed
+      s.then([held, y, word, round](Script& t) {
+        *held = t.push(Kind::Amo, (y << 6) + word, round % 2 ? 2 : 3, 5 + static_cast<uint64_t>(round), round % 9);
+        t.entries[*held].hold_commit = true;
+        return true;
+      });
+      s.then([held](Script& t) {
+        const Entry& entry = t.entries[*held];
+        return entry.address_sent && entry.data_sent && entry.exec_cycle < t.cycle;
+      });
+      probe(s, "older uncommitted AMO", (x << 6) + word, 3, [](int reason) { return reason == 4; }, 4);
+      s.check([held](Script& t) { t.entries[*held].hold_commit = false; });
+      s.committed();
+      s.load_value((x << 6) + word, 3);
+      s.load_value((y << 6) + word, 3);
+    }
+    s.fenced();
+    s.check([tally](Script& t) {
+      std::string text = "replay reasons:";
+      for (auto& entry : *tally) {
+        text += " " + entry.first + " {";
+        for (auto& count : entry.second) text += " " + std::to_string(count.first) + ":" + std::to_string(count.second);
+        text += " }";
+      }
+      t.h.note(text);
+    });
+  });
+}
+
+// what the firmware sees of one change
+struct ChangeWatch {
+  uint64_t written = 0;
+  uint32_t lock_base = 0;
+  uint32_t write_base = 0;
+  uint64_t last_busy = 0;
+  uint64_t first_lock = 0;
+  uint64_t first_write = 0;
+  bool done = false;
+  bool writes_made = false;
+  size_t amo = 0;
+  size_t first_store = 0;
+  size_t first_load = 0;
+};
+
+// STATUS, CNT_LOCK and CNT_WRITE in turn until STATUS shows done
+void poll_change(Script& s, std::shared_ptr<ChangeWatch> watch) {
+  Firmware& fw = s.h.firmware[s.core];
+  fw.read_any(kStatus, [&s, &fw, watch](uint32_t value, bool) {
+    if (value & 0x1u) watch->last_busy = s.h.cycle;
+    if ((value & 0x3u) == 0x2u) {
+      watch->done = true;
+      return;
+    }
+    if (!watch->writes_made && (value & 0x1u)) {
+      watch->writes_made = true;
+      fw.write(kMode, 2);
+      fw.read(kMode, 2, kAll);
+      fw.write(kWatermark, static_cast<uint32_t>(kSbEntries / 2));
+      fw.read(kWatermark, static_cast<uint32_t>(kSbEntries / 2), kAll);
+      fw.write(kWatermark, kWatermarkReset);
+      fw.read(kWatermark, kWatermarkReset, kAll);
+      s.h.cover["MODE and WATERMARK written while busy"]++;
+    }
+    fw.read_any(kCntLock, [&s, watch](uint32_t lock, bool) {
+      if (lock != watch->lock_base && !watch->first_lock) watch->first_lock = s.h.cycle;
+    });
+    fw.read_any(kCntWrite, [&s, watch](uint32_t write, bool) {
+      if (write != watch->write_base && !watch->first_write) watch->first_write = s.h.cycle;
+      poll_change(s, watch);
+    });
+  });
+}
+
+// a way disable with every way dirty: new-epoch locks and an AMO wait for done, loads go on, and
+// MODE and WATERMARK writes are accepted while the change is busy
+TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
+  TestConfig config = script_test(name, seed, 150000, [](Harness& h, Script& s) {
+    const uint64_t region = kScriptBase + 0x4000;
+    const uint64_t lines = static_cast<uint64_t>(kL1Sets) * kL1Ways;
+    const uint64_t fresh = kScriptBase + 0x8000;
+    private_lines(h, 0, region, lines);
+    private_lines(h, 0, fresh, 16);
+
+    for (int pass = 0; pass < 2; ++pass) {
+      auto watch = std::make_shared<ChangeWatch>();
+      s.then([region, lines](Script& t) {
+        for (uint64_t i = 0; i < lines; ++i) t.push(Kind::Store, ((region + i) << 6) + 8 * (i % 8), 3, i * 0x9e3779b9ull);
+        return true;
+      });
+      s.fenced();
+      s.wait(100);
+      s.read_into(kCntLock, "lock");
+      s.read_into(kCntWrite, "write");
+      s.then([watch, pass](Script& t) {
+        watch->lock_base = static_cast<uint32_t>(t.values["lock"]);
+        watch->write_base = static_cast<uint32_t>(t.values["write"]);
+        ApbOp op;
+        op.write = true;
+        op.addr = kWayEnable;
+        op.data = pass ? 0x7fu : 0xfeu;
+        op.done = [watch, &t](uint32_t, bool) {
+          watch->written = t.h.cycle;
+          poll_change(t, watch);
+        };
+        t.h.firmware[t.core].ops.push_back(op);
+        return true;
+      });
+      s.then([watch](Script&) { return watch->written != 0; });
+
+      // new-epoch work: stores that merge, an AMO and loads of lines that miss
+      s.then([watch, fresh](Script& t) {
+        watch->first_store = t.entries.size();
+        for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + i % 4) << 6) + 8 * (i / 4), 3, 0x700 + i);
+        watch->amo = t.push(Kind::Amo, (fresh + 5) << 6, 3, 3, 1);
+        watch->first_load = t.loads.size();
+        return true;
+      });
+      for (uint64_t i = 0; i < 4; ++i) s.load_value((fresh + 8 + 4 * static_cast<uint64_t>(pass) + i) << 6, 3);
+      s.then([watch](Script&) { return watch->done; });
+      s.apb_done();
+      s.check([watch, pass](Script& t) {
+        std::string tag = "change " + std::to_string(pass) + ": ";
+        const Entry& amo = t.entries[watch->amo];
+        uint64_t last_busy = watch->last_busy;
+        t.h.note(tag + "written at " + std::to_string(watch->written) + ", last busy read " + std::to_string(last_busy) +
+                 ", first lock " + std::to_string(watch->first_lock) + ", first line write " +
+                 std::to_string(watch->first_write) + ", amo committed " + std::to_string(amo.commit_cycle) +
+                 " answered " + std::to_string(amo.done_cycle));
+        if (!last_busy) {
+          t.h.fail(tag + "no STATUS read showed the change busy");
+          return;
+        }
+        if (watch->first_lock && watch->first_lock < last_busy)
+          t.h.fail(tag + "CNT_LOCK rose by cycle " + std::to_string(watch->first_lock) +
+                   " while STATUS still showed the change busy at cycle " + std::to_string(last_busy));
+        if (watch->first_write && watch->first_write < last_busy)
+          t.h.fail(tag + "CNT_WRITE rose by cycle " + std::to_string(watch->first_write) +
+                   " while STATUS still showed the change busy at cycle " + std::to_string(last_busy));
+        if (amo.done && amo.done_cycle <= last_busy)
+          t.h.fail(tag + "AMO answered at cycle " + std::to_string(amo.done_cycle) +
+                   " while STATUS still showed the change busy at cycle " + std::to_string(last_busy));
+        if (!amo.committed || amo.commit_cycle >= last_busy)
+          t.h.fail(tag + "the AMO was not committed while the change was busy");
+        if (t.entries[watch->first_store].commit_cycle >= last_busy)
+          t.h.fail(tag + "no new-epoch store was committed while the change was busy");
+        bool load_done = false;
+        for (size_t i = watch->first_load; i < t.loads.size(); ++i)
+          if (t.loads[i].answered && t.loads[i].reason == 0 && t.loads[i].answer_cycle < last_busy) load_done = true;
+        if (!load_done) t.h.fail(tag + "no load of a missing line returned data while the change was busy");
+        if (!watch->writes_made) t.h.fail(tag + "MODE and WATERMARK were not written while the change was busy");
+      });
+      s.committed();
+      s.fenced();
+      s.then([](Script& t) {
+        Firmware& fw = t.h.firmware[t.core];
+        fw.write(kWayEnable, 0xff);
+        fw.wait_done();
+        return true;
+      });
+      s.apb_done();
+      for (uint64_t i = 0; i < 6; ++i) s.load_value((fresh + i) << 6, 3);
+    }
+    s.fenced();
+  });
+  config.rank_cap = log2_of(static_cast<uint64_t>(kL1Sets) * 4);
+  return config;
+}
+
+}  // namespace
+
+std::vector<TestCase> spec_core_tests() {
+  std::vector<TestCase> tests;
+  tests.push_back({"spec_sq_capacity_flush", 201, [] { return sq_capacity_flush("spec_sq_capacity_flush", 201); }});
+  tests.push_back({"spec_two_lanes_one_line", 202, [] { return two_lanes_one_line("spec_two_lanes_one_line", 202); }});
+  tests.push_back({"spec_merge_counts", 203, [] { return merge_counts("spec_merge_counts", 203); }});
+  tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
+  tests.push_back(
+      {"spec_change_holds_new_epoch", 205, [] { return change_holds_new_epoch("spec_change_holds_new_epoch", 205); }});
+  return tests;
+}
