@@ -141,13 +141,13 @@ class Script {
   int commit_lanes = 0;
   bool flush = false;
   int flush_index = 0;
-  int load_slot = -1;
+  std::array<int, kLoadPorts> load_slot{};
 
   // port state
   int index_now = 0;
   bool ready_now = false;
   int expected_index = -1;
-  int port_load = -1;
+  std::array<int, kLoadPorts> port_load{};
   std::array<int, 256> tag_load{};
   int next_tag = 0;
   size_t next_alloc = 0;
@@ -155,8 +155,13 @@ class Script {
   bool amo_outstanding = false;
   std::vector<std::string> flush_indices;
   uint64_t apb_noise = 0;
+  size_t first_open_load = 0;
 
-  Script(Harness& harness, int block) : h(harness), core(block) { tag_load.fill(-1); }
+  Script(Harness& harness, int block) : h(harness), core(block) {
+    tag_load.fill(-1);
+    load_slot.fill(-1);
+    port_load.fill(-1);
+  }
 
   Vhsb_top* top() { return h.tops[core]; }
 
@@ -214,17 +219,21 @@ class Script {
     return instr;
   }
 
-  // loads go on port 0; the bound is the index that the next allocation takes
-  int issue_load(uint64_t addr, int size) {
-    if (port_load >= 0 || load_slot >= 0) return -1;
+  // a load on the given port, or on the first free one; the bound is the index that the next
+  // allocation takes
+  int issue_load(uint64_t addr, int size, int port = -1) {
+    if (port < 0)
+      for (int p = 0; p < kLoadPorts && port < 0; ++p)
+        if (port_load[p] < 0 && load_slot[p] < 0) port = p;
+    if (port < 0 || port_load[port] >= 0 || load_slot[port] >= 0) return -1;
     LoadRecord record;
     record.addr = addr;
     record.size = size;
     record.bound = (index_now + alloc_lanes) & kIndexMask;
     record.older = next_alloc;
     loads.push_back(record);
-    load_slot = static_cast<int>(loads.size()) - 1;
-    return load_slot;
+    load_slot[port] = static_cast<int>(loads.size()) - 1;
+    return load_slot[port];
   }
 
   void answer(int tag, int reason, uint64_t data) {
@@ -249,10 +258,11 @@ class Script {
   void sample() {
     Vhsb_top* t = top();
     cycle = h.cycle;
-    if (port_load >= 0 && get_field(t->s_load_ready, 0, 1)) {
-      loads[static_cast<size_t>(port_load)].accepted = true;
-      port_load = -1;
-    }
+    for (int p = 0; p < kLoadPorts; ++p)
+      if (port_load[p] >= 0 && get_field(t->s_load_ready, p, 1)) {
+        loads[static_cast<size_t>(port_load[p])].accepted = true;
+        port_load[p] = -1;
+      }
     for (int p = 0; p < kLoadPorts; ++p)
       if (get_field(t->s_load_resp_valid, p, 1))
         answer(static_cast<int>(get_field(t->s_load_resp_id, p * kLoadIdBits, kLoadIdBits)),
@@ -368,7 +378,13 @@ class Script {
             (entries[next_commit].kind == Kind::Amo && entries[next_commit].done)))
       next_commit++;
     if (!engine) return;
-    for (size_t i = next_commit; i < entries.size(); ++i) {
+
+    // a store younger than a load still in flight must not commit, as in an in-order core
+    size_t oldest_load = entries.size();
+    for (size_t i = first_open_load; i < loads.size(); ++i)
+      if (!loads[i].answered) oldest_load = std::min(oldest_load, loads[i].older);
+    while (first_open_load < loads.size() && loads[first_open_load].answered) first_open_load++;
+    for (size_t i = next_commit; i < entries.size() && i < oldest_load; ++i) {
       Entry& entry = entries[i];
       if (entry.flushed || (entry.committed && entry.kind != Kind::Amo)) continue;
       if (entry.committed) break;
@@ -404,7 +420,7 @@ class Script {
     }
     alloc_lanes = sta_lanes = std_lanes = commit_lanes = 0;
     flush = false;
-    load_slot = -1;
+    load_slot.fill(-1);
     assign_port(t->s_alloc_kind, 0);
     assign_port(t->s_alloc_amo_op, 0);
 
@@ -431,19 +447,23 @@ class Script {
       expected_index = (index_now + alloc_lanes) & kIndexMask;
     }
 
-    if (load_slot >= 0) {
-      int tag = next_tag;
-      for (int i = 0; i < 256 && tag_load[tag] >= 0; ++i) tag = (tag + 1) & 255;
-      next_tag = (tag + 1) & 255;
-      tag_load[tag] = load_slot;
-      port_load = load_slot;
-      set_field(t->s_load_id, 0, kLoadIdBits, static_cast<uint64_t>(tag));
-      LoadRecord& record = loads[static_cast<size_t>(load_slot)];
-      set_field(t->s_load_addr, 0, 48, record.addr);
-      set_field(t->s_load_size, 0, 2, static_cast<uint64_t>(record.size));
-      set_field(t->s_load_sq_bound, 0, kIndexBits, static_cast<uint64_t>(record.bound));
+    uint64_t valid = 0;
+    for (int p = 0; p < kLoadPorts; ++p) {
+      if (load_slot[p] >= 0) {
+        int tag = next_tag;
+        for (int i = 0; i < 256 && tag_load[tag] >= 0; ++i) tag = (tag + 1) & 255;
+        next_tag = (tag + 1) & 255;
+        tag_load[tag] = load_slot[p];
+        port_load[p] = load_slot[p];
+        set_field(t->s_load_id, p * kLoadIdBits, kLoadIdBits, static_cast<uint64_t>(tag));
+        LoadRecord& record = loads[static_cast<size_t>(load_slot[p])];
+        set_field(t->s_load_addr, p * 48, 48, record.addr);
+        set_field(t->s_load_size, p * 2, 2, static_cast<uint64_t>(record.size));
+        set_field(t->s_load_sq_bound, p * kIndexBits, kIndexBits, static_cast<uint64_t>(record.bound));
+      }
+      if (port_load[p] >= 0) valid |= 1ull << p;
     }
-    assign_port(t->s_load_valid, port_load >= 0 ? 1 : 0);
+    assign_port(t->s_load_valid, valid);
 
     // the block ignores PSTRB and PPROT, so each access of the firmware gets random ones
     if (!t->s_apb_penable) apb_noise = (cycle * 0x9e3779b97f4a7c15ull) >> 40;
@@ -1224,6 +1244,91 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// a store most cycles and a load on every free port to the same few lines, so loads meet their older
+// stores in the SQ without data, committed, in the SB, during the bulk write and in the L1
+TestConfig forward_stream(const std::string& name, uint64_t seed) {
+  return script_test(name, seed, 60000, [](Harness& h, Script& s) {
+    const uint64_t base = kScriptBase + 0x30;
+    std::vector<uint64_t> lines = {base, base + 1, base + 2, base + 3 + static_cast<uint64_t>(kL1Sets) * kL1Ways};
+    for (uint64_t line : lines) private_lines(h, 0, line, 1);
+    h.home.config.snoop_lines.insert(h.home.config.snoop_lines.end(), lines.begin(), lines.end());
+    h.home.config.snoop_rate = 0.02;
+
+    auto rng = std::make_shared<Random>(0xf0d);
+    auto until = std::make_shared<uint64_t>(0);
+    s.then([rng, until, lines](Script& t) {
+      Random& r = *rng;
+      if (!*until) *until = t.cycle + 6000;
+      if (t.cycle >= *until) return true;
+      auto pick = [&](int& size) {
+        size = r.range(0, 3);
+        return (lines[r.below(lines.size())] << 6) + (r.below(16) & ~((1ull << size) - 1));
+      };
+      if (t.next_alloc + 2 > t.entries.size() && r.chance(0.35)) {
+        int size = 0;
+        uint64_t addr = pick(size);
+        size_t slot = t.push(Kind::Store, addr, size, r.next());
+        t.entries[slot].hold_data = r.chance(0.15);
+        t.entries[slot].hold_address = r.chance(0.01);
+        t.entries[slot].hold_commit = r.chance(0.3);
+      }
+      for (size_t i = t.next_commit; i < t.entries.size(); ++i) {
+        Entry& entry = t.entries[i];
+        if ((entry.hold_data || entry.hold_address) && r.chance(0.4)) entry.hold_data = entry.hold_address = false;
+        if (entry.hold_commit && r.chance(0.15)) entry.hold_commit = false;
+      }
+      if (r.chance(0.01)) t.push(Kind::Fence, 0, 0, 0);
+      // most loads wait until every older store has its address, so few replay with reason 3
+      bool addresses_known = true;
+      for (size_t i = t.next_commit; i < t.next_alloc; ++i) {
+        const Entry& entry = t.entries[i];
+        if (entry.kind == Kind::Store && !entry.flushed && (!entry.address_sent || entry.exec_cycle + 1 >= t.cycle))
+          addresses_known = false;
+      }
+      if (!addresses_known && r.chance(0.85)) return false;
+      for (int p = 0; p < kLoadPorts; ++p) {
+        int size = 0;
+        uint64_t addr = pick(size);
+        t.issue_load(addr, size, p);
+      }
+      return false;
+    });
+    s.then([](Script& t) {
+      for (Entry& entry : t.entries) entry.hold_data = entry.hold_address = entry.hold_commit = false;
+      return true;
+    });
+    s.fenced();
+    for (uint64_t line : lines)
+      for (int word = 0; word < 2; ++word) s.load_value((line << 6) + 8 * static_cast<uint64_t>(word), 3);
+    s.check([](Script& t) {
+      std::map<int, int> reasons;
+      int from_queue = 0;
+      int fresh_commit = 0;
+      for (const LoadRecord& record : t.loads) {
+        if (!record.answered) continue;
+        reasons[record.reason]++;
+        if (record.reason != 0) continue;
+        // the youngest older store that wrote the first byte
+        for (size_t i = record.older; i-- > 0;) {
+          const Entry& entry = t.entries[i];
+          if (entry.kind != Kind::Store || entry.flushed) continue;
+          if (record.addr < entry.addr || record.addr >= entry.addr + (1ull << entry.size)) continue;
+          if (!entry.committed || entry.commit_cycle > record.answer_cycle) from_queue++;
+          else if (record.answer_cycle - entry.commit_cycle < 12) fresh_commit++;
+          break;
+        }
+      }
+      std::string text = "loads by reason:";
+      for (auto& entry : reasons) text += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
+      t.h.note(text + "; data from an uncommitted store " + std::to_string(from_queue) +
+               ", from a store committed less than 12 cycles before " + std::to_string(fresh_commit));
+      if (reasons[0] < 1000) t.h.fail("only " + std::to_string(reasons[0]) + " loads returned data");
+      if (from_queue < 100 || fresh_commit < 100) t.h.fail("too few loads met a store in the queue or just committed");
+      if (!reasons[1] || !reasons[2] || !reasons[3]) t.h.fail("no load replayed on partial cover, data pending or address unknown");
+    });
+  });
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_core_tests() {
@@ -1232,6 +1337,7 @@ std::vector<TestCase> spec_core_tests() {
   tests.push_back({"spec_two_lanes_one_line", 202, [] { return two_lanes_one_line("spec_two_lanes_one_line", 202); }});
   tests.push_back({"spec_merge_counts", 203, [] { return merge_counts("spec_merge_counts", 203); }});
   tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
+  tests.push_back({"spec_forward_stream", 206, [] { return forward_stream("spec_forward_stream", 206); }});
   tests.push_back(
       {"spec_change_holds_new_epoch", 205, [] { return change_holds_new_epoch("spec_change_holds_new_epoch", 205); }});
   return tests;
