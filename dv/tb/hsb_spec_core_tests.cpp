@@ -1229,6 +1229,28 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       });
       s.committed();
       s.fenced();
+
+      // with seven ways left, eight lines of one set cannot all hit, so every set must miss at least once
+      auto misses = std::make_shared<std::map<uint64_t, int>>();
+      s.check([misses](Script& t) {
+        t.h.home.on_request = [misses](int block, int opcode, uint64_t line, uint64_t) {
+          if (block == 0 && opcode == 0) (*misses)[line % static_cast<uint64_t>(kL1Sets)]++;
+        };
+      });
+      for (uint64_t set = 0; set < static_cast<uint64_t>(kL1Sets); set += 4)
+        for (uint64_t way = 0; way < static_cast<uint64_t>(kL1Ways); ++way)
+          s.load_value((region + set + way * static_cast<uint64_t>(kL1Sets)) << 6, 3);
+      s.check([misses, pass](Script& t) {
+        t.h.home.on_request = nullptr;
+        int sets = 0;
+        for (uint64_t set = 0; set < static_cast<uint64_t>(kL1Sets); set += 4) {
+          if ((*misses)[set] == 0)
+            t.h.fail("change " + std::to_string(pass) + ": eight lines of set " + std::to_string(set) +
+                     " all hit with seven ways enabled after done");
+          sets++;
+        }
+        t.h.note("change " + std::to_string(pass) + ": " + std::to_string(sets) + " sets each missed at least once");
+      });
       s.then([](Script& t) {
         Firmware& fw = t.h.firmware[t.core];
         fw.write(kWayEnable, 0xff);
