@@ -28,6 +28,9 @@ constexpr uint64_t kScriptBase = 0x90000;
 constexpr uint64_t kBackShared = 0xa0000;
 constexpr uint64_t kBackPrivate = 0xb0000;
 
+// a replay or an AMO that only a seal can end must finish well inside the largest drain timer
+constexpr uint64_t kPartialLimit = 2000;
+
 Instr amo_op(int op, uint64_t addr, int size, uint64_t operand) {
   Instr instr;
   instr.kind = Kind::Amo;
@@ -1022,6 +1025,9 @@ TestConfig replay_other_line(const std::string& name, uint64_t seed) {
     const uint64_t y = kScriptBase + 0x21;
     private_lines(h, 0, x, 2);
 
+    // only the sealing rules of the interface may end a replay or an AMO's wait
+    s.write(kDrainTimer, 0xffff);
+
     // tally of the reasons a load got while the condition held
     auto tally = std::make_shared<std::map<std::string, std::map<int, int>>>();
     auto probe = [tally](Script& script, const std::string& what, uint64_t addr, int size, std::function<bool(int)> allowed,
@@ -1091,8 +1097,43 @@ TestConfig replay_other_line(const std::string& name, uint64_t seed) {
       s.committed();
       s.load_value((x << 6) + word, 3);
       s.load_value((y << 6) + word, 3);
+
+      // a lone unsealed SB byte covers part of a load: the load replays with reason 1 and the entry
+      // is sealed, so the load completes long before the drain timer
+      s.store((x << 6) + word + 1 + static_cast<uint64_t>(round % 3), 0, 0xa0 + static_cast<uint64_t>(round));
+      s.committed();
+      s.wait(30);
+      auto mark = std::make_shared<std::pair<size_t, uint64_t>>();
+      s.check([mark](Script& t) { *mark = {t.loads.size(), t.cycle}; });
+      s.load_value((x << 6) + word, 3);
+      s.check([mark](Script& t) {
+        bool partial = false;
+        for (size_t i = mark->first; i < t.loads.size(); ++i) partial = partial || t.loads[i].reason == 1;
+        uint64_t took = t.cycle - mark->second;
+        t.h.cover["load over an unsealed byte done"]++;
+        if (!partial) t.h.fail("load over a lone buffered byte never replayed with reason 1");
+        if (took > kPartialLimit)
+          t.h.fail("load over a lone buffered byte took " + std::to_string(took) + " cycles with DRAIN_TIMER 0xffff");
+      });
+
+      // an AMO behind an unsealed store seals it and completes
+      s.store((y << 6) + word + 8 * static_cast<uint64_t>(round % 2), 3, 0xb0 + static_cast<uint64_t>(round));
+      s.committed();
+      s.wait(30);
+      s.then([held, x, word](Script& t) {
+        *held = t.push(Kind::Amo, (x << 6) + (word ^ 8), 3, 1, 1);
+        return true;
+      });
+      s.committed();
+      s.check([held](Script& t) {
+        const Entry& amo = t.entries[*held];
+        if (amo.done_cycle - amo.commit_cycle > kPartialLimit)
+          t.h.fail("AMO behind an unsealed store took " + std::to_string(amo.done_cycle - amo.commit_cycle) +
+                   " cycles with DRAIN_TIMER 0xffff");
+      });
     }
     s.fenced();
+    s.write(kDrainTimer, 64);
     s.check([tally](Script& t) {
       std::string text = "replay reasons:";
       for (auto& entry : *tally) {
@@ -1157,7 +1198,7 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
     const uint64_t lines = static_cast<uint64_t>(kL1Sets) * kL1Ways;
     const uint64_t fresh = kScriptBase + 0x8000;
     private_lines(h, 0, region, lines);
-    private_lines(h, 0, fresh, 16);
+    private_lines(h, 0, fresh, 32);
 
     for (int pass = 0; pass < 2; ++pass) {
       auto watch = std::make_shared<ChangeWatch>();
@@ -1169,6 +1210,15 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       s.wait(100);
       s.read_into(kCntLock, "lock");
       s.read_into(kCntWrite, "write");
+
+      // in the second change old-epoch groups of cold lines are still in the SB at the write
+      if (pass == 1) {
+        s.then([fresh](Script& t) {
+          for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + 16 + i % 6) << 6) + 8 * (i / 6), 3, 0x900 + i);
+          return true;
+        });
+        s.committed();
+      }
       s.then([watch, pass](Script& t) {
         watch->lock_base = static_cast<uint32_t>(t.values["lock"]);
         watch->write_base = static_cast<uint32_t>(t.values["write"]);
@@ -1208,10 +1258,10 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
           t.h.fail(tag + "no STATUS read showed the change busy");
           return;
         }
-        if (watch->first_lock && watch->first_lock < last_busy)
+        if (pass == 0 && watch->first_lock && watch->first_lock < last_busy)
           t.h.fail(tag + "CNT_LOCK rose by cycle " + std::to_string(watch->first_lock) +
                    " while STATUS still showed the change busy at cycle " + std::to_string(last_busy));
-        if (watch->first_write && watch->first_write < last_busy)
+        if (pass == 0 && watch->first_write && watch->first_write < last_busy)
           t.h.fail(tag + "CNT_WRITE rose by cycle " + std::to_string(watch->first_write) +
                    " while STATUS still showed the change busy at cycle " + std::to_string(last_busy));
         if (amo.done && amo.done_cycle <= last_busy)
