@@ -875,7 +875,7 @@ void merge_sequence(Script& s, const std::string& what, const std::vector<uint64
 
 // a lone store, a register write that seals the open region, then two stores to the first line
 void sealed_by_write(Script& s, const std::string& what, uint32_t addr, uint32_t data, uint64_t a, uint64_t b,
-                     bool wait_done) {
+                     bool wait_done, int expect = 1) {
   auto before = std::make_shared<uint32_t>(0);
   s.read_into(kCntMerge, "merge");
   s.check([before](Script& t) { *before = static_cast<uint32_t>(t.values["merge"]); });
@@ -900,10 +900,11 @@ void sealed_by_write(Script& s, const std::string& what, uint32_t addr, uint32_t
   s.fenced();
   s.wait(20);
   s.read_into(kCntMerge, "merge");
-  s.check([before, what](Script& t) {
+  s.check([before, what, expect](Script& t) {
     int merges = static_cast<int>(static_cast<uint32_t>(t.values["merge"]) - *before);
     t.h.note(what + ": " + std::to_string(merges) + " merges");
-    if (merges != 1) t.h.fail(what + ": CNT_MERGE rose by " + std::to_string(merges) + ", expected 1");
+    if (merges != expect)
+      t.h.fail(what + ": CNT_MERGE rose by " + std::to_string(merges) + ", expected " + std::to_string(expect));
   });
 }
 
@@ -977,6 +978,11 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
 
     // a MODE write and a change seal the open region
     sealed_by_write(s, "MODE write between a b and a a", kMode, 2, a, b, false);
+
+    // the new mode applies to the stores that reach the SB after the write
+    sealed_by_write(s, "MODE 0 written between a b and a a", kMode, 0, a, b, false, 0);
+    sealed_by_write(s, "MODE 1 written between a b and a a", kMode, 1, a, b, false, 1);
+    sealed_by_write(s, "MODE 2 written between a b and a a", kMode, 2, a, b, false, 1);
     sealed_by_write(s, "RANK_CAP write of its value between a b and a a", kRankCap, static_cast<uint32_t>(cap), a, b, true);
 
     // youngest entry only, then no coalescing
