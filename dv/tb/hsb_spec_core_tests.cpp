@@ -1019,6 +1019,27 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
     });
     s.apb_done();
     merge_sequence(s, "groups after COMMIT: a b a", {a, b, a}, 1);
+
+    // the interface lets the second of two stores of one cycle merge into the first's entry but does
+    // not require it, so the count of same-cycle pairs is only reported
+    if (kCommitWidth > 1) {
+      s.check([](Script& t) { t.commit_gap = 0; });
+      s.read_into(kCntMerge, "merge");
+      auto before = std::make_shared<uint32_t>(0);
+      s.check([before](Script& t) { *before = static_cast<uint32_t>(t.values["merge"]); });
+      s.then([a](Script& t) {
+        for (uint64_t i = 0; i < 8; ++i) t.push(Kind::Store, (a << 6) + 8 * i, 3, 0x40 + i);
+        return true;
+      });
+      s.committed();
+      s.wait(40);
+      s.fenced();
+      s.read_into(kCntMerge, "merge");
+      s.check([before](Script& t) {
+        t.h.note("eight stores to one line, two a cycle: " +
+                 std::to_string(static_cast<uint32_t>(t.values["merge"]) - *before) + " merges");
+      });
+    }
     s.write(kDrainTimer, 64);
     s.write(kWatermark, kWatermarkReset);
   });
