@@ -56,6 +56,13 @@ Harness
      - grants that name no open request while the block holds its lines
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
+   * - ``dv/tb/hsb_spec_core_tests.cpp``
+     - tests that drive core 0 cycle by cycle at its ports while the other
+       cores run random traffic. Each access of its firmware has random
+       ``s_apb_pstrb`` and ``s_apb_pprot``. At the end CNT_NACK of every core
+       must equal the SnpNack responses that the home node took from it, and
+       in the tests without AMOs CNT_COMMIT of core 0 must equal its
+       committed stores
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
@@ -617,6 +624,58 @@ reported as known and not counted.
        writes COMMIT on the other cores only. Core 0 goes on in narrow mode
        with seven ways while the walk writes back the dirty lines of that
        way. Only the rounds that start after the RANK_CAP write are checked
+     - both
+   * - ``spec_sq_capacity_flush``
+     - in four rounds core 0 fills the SQ with entries that get no execution
+       writes, and ``s_alloc_ready`` must be high exactly while
+       ``COMMIT_WIDTH`` entries are free. A flush of the youngest entry with
+       ``COMMIT_WIDTH`` allocations in its cycle must free them all, and a
+       flush in the cycle of the commits of the oldest entries and of new
+       allocations must leave only the committed stores visible.
+       ``s_alloc_index`` must advance by the allocations of every cycle
+       without a flush
+     - both
+   * - ``spec_two_lanes_one_line``
+     - core 0 commits 120 pairs of stores in one cycle each, to the same
+       bytes, to one line or to two lines of one rank, and loads them. Every
+       ten pairs two fences commit in one cycle and each must get its own
+       ``s_fence_done``. Requires 100 pairs in one cycle in the large build
+     - both
+   * - ``spec_merge_counts``
+     - core 0 stores to owned lines with DRAIN_TIMER 0xffff and WATERMARK at
+       ``SB_ENTRIES``, and CNT_MERGE must rise by the merges that the rules
+       give, CNT_LOCK and CNT_WRITE by the stores less the merges: lines of
+       one rank, ``GROUP_LINES`` + 1 lines, WATERMARK 4, DRAIN_TIMER 200,
+       MODE and RANK_CAP writes between stores, modes 0 and 1, narrow mode
+       from a lower cap and after the cap is restored, and group mode after
+       COMMIT. Merges of two stores committed in one cycle are reported
+     - both
+   * - ``spec_replay_other_line``
+     - with DRAIN_TIMER 0xffff, a load of an owned line must get reason 3
+       behind an older store to another line without address, reason 4
+       behind an uncommitted AMO to another line, and none of reasons 1 to
+       4 behind a store to another line without data. A load over a lone
+       unsealed SB byte must replay with reason 1 and complete within 2,000
+       cycles, and so must an AMO behind an unsealed store
+     - both
+   * - ``spec_forward_stream``
+     - for 6,000 cycles core 0 stores to four lines in most cycles, some
+       stores with late address, data or commit, and loads them on every
+       load port while the home node snoops them. No store commits while an
+       older load waits. Requires 1,000 loads with data, 100 from stores not
+       yet committed and 100 from stores committed less than 12 cycles
+       before, and replays with reasons 1, 2 and 3
+     - both
+   * - ``spec_change_holds_new_epoch``
+     - RANK_CAP at ``L1_SETS x 4``. Core 0 dirties every way of every set,
+       then way 0 and later way 7 are disabled, the second time with
+       old-epoch groups of cold lines still in the SB. Stores, an AMO and
+       loads of missing lines follow the write while STATUS, CNT_LOCK and
+       CNT_WRITE are read in turn until done. The AMO must answer after the
+       last read that shows busy, and where the SB was empty at the write
+       neither counter may rise before it. A load must return data and
+       MODE and WATERMARK writes must be accepted while busy. After done,
+       eight lines of every fourth set are loaded and every set must miss
      - both
 
 Store streams
