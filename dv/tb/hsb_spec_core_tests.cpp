@@ -1428,6 +1428,104 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
   });
 }
 
+// loads that miss while every queue entry younger than them is a store to the same bytes, first with
+// the queue filled behind the load and then with a flushed index allocated again
+TestConfig bound_wrap(const std::string& name, uint64_t seed) {
+  TestConfig config = script_test(name, seed, 80000, [](Harness& h, Script& s) {
+    const uint64_t cold = kScriptBase + 0x1000;
+    const int rounds = 24;
+    private_lines(h, 0, cold, static_cast<uint64_t>(rounds));
+
+    for (int round = 0; round < rounds; ++round) {
+      uint64_t line = cold + static_cast<uint64_t>(round);
+      uint64_t addr = (line << 6) + 8 * static_cast<uint64_t>(round % 8);
+      int older = round % 4;
+      auto load_slot = std::make_shared<int>(-1);
+      auto first = std::make_shared<size_t>(0);
+
+      // a few older stores to other bytes of the line, then the load
+      for (int i = 0; i < older; ++i)
+        s.store((line << 6) + 8 * static_cast<uint64_t>((round + 1 + i) % 8), 3, 0x100 * static_cast<uint64_t>(round) + i);
+      s.then([](Script& t) {
+        for (size_t i = t.next_commit; i < t.entries.size(); ++i)
+          if (!t.entries[i].allocated || !t.entries[i].address_sent || !t.entries[i].data_sent ||
+              t.entries[i].exec_cycle >= t.cycle)
+            return false;
+        return true;
+      });
+      s.then([load_slot, addr](Script& t) {
+        *load_slot = t.issue_load(addr, 3);
+        return *load_slot >= 0;
+      });
+
+      if (round % 2 == 0) {
+        // every younger entry is a store to the loaded bytes, until the queue is full
+        s.then([first, addr, round](Script& t) {
+          *first = t.entries.size();
+          for (int i = 0; i < kSqEntries; ++i)
+            t.entries[t.push(Kind::Store, addr, 3, 0xf000000 + 0x1000 * static_cast<uint64_t>(round) + i)].hold_commit = true;
+          return true;
+        });
+      } else {
+        // younger stores to the loaded bytes are flushed and their indices allocated again
+        s.then([first, addr, round](Script& t) {
+          *first = t.entries.size();
+          for (int i = 0; i < 4; ++i)
+            t.entries[t.push(Kind::Store, addr, 3, 0xe000000 + 0x1000 * static_cast<uint64_t>(round) + i)].hold_commit = true;
+          return true;
+        });
+        s.then([first](Script& t) {
+          for (size_t i = *first; i < t.entries.size(); ++i)
+            if (!t.entries[i].data_sent || !t.entries[i].address_sent || t.entries[i].exec_cycle >= t.cycle) return false;
+          t.hold_alloc = true;
+          t.stage_flush(*first);
+          return true;
+        });
+        s.then([](Script& t) {
+          t.entries.erase(t.entries.begin() + static_cast<long>(t.next_alloc), t.entries.end());
+          t.hold_alloc = false;
+          return true;
+        });
+        s.then([first, addr, round](Script& t) {
+          for (int i = 0; i < 6; ++i)
+            t.entries[t.push(Kind::Store, addr, 2 + i % 2, 0xd000000 + 0x1000 * static_cast<uint64_t>(round) + i)].hold_commit =
+                true;
+          return true;
+        });
+      }
+      s.then([load_slot, first](Script& t) {
+        const LoadRecord& record = t.loads[static_cast<size_t>(*load_slot)];
+        if (!record.answered) return false;
+        t.h.cover["load answered with younger stores in the queue, reason " + std::to_string(record.reason)]++;
+        size_t younger = 0;
+        for (size_t i = *first; i < t.entries.size(); ++i) {
+          if (t.entries[i].allocated && !t.entries[i].flushed && t.entries[i].alloc_cycle < record.answer_cycle) younger++;
+          t.entries[i].hold_commit = false;
+        }
+        if (record.reason == 0 && younger + 4 >= static_cast<size_t>(kSqEntries)) t.h.cover["load answered behind a full queue"]++;
+        if (record.reason == 0 && younger && t.entries[*first].flushed) t.h.cover["load answered behind reused indices"]++;
+        return true;
+      });
+      s.load_value(addr, 3);
+      s.committed();
+      s.fenced();
+    }
+    s.check([](Script& t) {
+      if (!t.h.cover["load answered behind a full queue"])
+        t.h.fail("cover point not reached: load answered with data while younger stores filled the queue");
+      if (!t.h.cover["load answered behind reused indices"])
+        t.h.fail("cover point not reached: load answered with data after younger indices were flushed and reused");
+    });
+  });
+  auto setup = config.setup;
+  config.setup = [setup](Harness& h) {
+    setup(h);
+    h.home.config.min_latency = 20;
+    h.home.config.max_latency = 30;
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_core_tests() {
@@ -1436,6 +1534,7 @@ std::vector<TestCase> spec_core_tests() {
   tests.push_back({"spec_two_lanes_one_line", 202, [] { return two_lanes_one_line("spec_two_lanes_one_line", 202); }});
   tests.push_back({"spec_merge_counts", 203, [] { return merge_counts("spec_merge_counts", 203); }});
   tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
+  tests.push_back({"spec_bound_wrap", 207, [] { return bound_wrap("spec_bound_wrap", 207); }});
   tests.push_back({"spec_forward_stream", 206, [] { return forward_stream("spec_forward_stream", 206); }});
   tests.push_back(
       {"spec_change_holds_new_epoch", 205, [] { return change_holds_new_epoch("spec_change_holds_new_epoch", 205); }});
