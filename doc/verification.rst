@@ -656,7 +656,17 @@ reported as known and not counted.
        behind an uncommitted AMO to another line, and none of reasons 1 to
        4 behind a store to another line without data. A load over a lone
        unsealed SB byte must replay with reason 1 and complete within 2,000
-       cycles, and so must an AMO behind an unsealed store
+       cycles, and so must an AMO behind an unsealed store. In three rounds
+       the AMO and a fence behind it are flushed instead, and neither may
+       perform or answer
+     - both
+   * - ``spec_bound_wrap``
+     - every home message takes 20 to 30 cycles. In 24 rounds core 0 loads a
+       cold line behind zero to three older stores, and while the load waits
+       on its miss every younger entry is a store to the loaded bytes,
+       either until the queue is full or with its indices flushed and
+       allocated again. The load must return the value from before those
+       stores. Requires both cases with data returned
      - both
    * - ``spec_forward_stream``
      - for 6,000 cycles core 0 stores to four lines in most cycles, some

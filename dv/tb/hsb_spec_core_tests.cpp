@@ -1120,7 +1120,27 @@ TestConfig replay_other_line(const std::string& name, uint64_t seed) {
         return entry.address_sent && entry.data_sent && entry.exec_cycle < t.cycle;
       });
       probe(s, "older uncommitted AMO", (x << 6) + word, 3, [](int reason) { return reason == 4; }, 4);
-      s.check([held](Script& t) { t.entries[*held].hold_commit = false; });
+      if (round % 2) {
+        // a flushed AMO and the fence behind it never perform and never answer
+        s.then([](Script& t) {
+          t.push(Kind::Fence, 0, 0, 0);
+          return true;
+        });
+        s.then([](Script& t) { return t.next_alloc == t.entries.size(); });
+        s.then([held](Script& t) {
+          t.hold_alloc = true;
+          t.stage_flush(*held);
+          return true;
+        });
+        s.then([](Script& t) {
+          t.hold_alloc = false;
+          return true;
+        });
+        s.wait(200);
+        s.check([](Script& t) { t.h.cover["AMO and fence flushed"]++; });
+      } else {
+        s.check([held](Script& t) { t.entries[*held].hold_commit = false; });
+      }
       s.committed();
       s.load_value((x << 6) + word, 3);
       s.load_value((y << 6) + word, 3);
