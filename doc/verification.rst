@@ -644,7 +644,8 @@ reported as known and not counted.
    * - ``spec_merge_counts``
      - core 0 stores to owned lines with DRAIN_TIMER 0xffff and WATERMARK at
        ``SB_ENTRIES``, and CNT_MERGE must rise by the merges that the rules
-       give, CNT_LOCK and CNT_WRITE by the stores less the merges: lines of
+       give, CNT_LOCK and CNT_WRITE by the stores less the merges, and
+       CNT_GROUP by the groups where the rules fix their number: lines of
        one rank, ``GROUP_LINES`` + 1 lines, WATERMARK 4, DRAIN_TIMER 200,
        MODE and RANK_CAP writes between stores, modes 0 and 1, narrow mode
        from a lower cap and after the cap is restored, and group mode after

@@ -17,6 +17,7 @@ constexpr uint32_t kControl = 0x01c;
 constexpr uint32_t kStatus = 0x020;
 constexpr uint32_t kCntMerge = 0x044;
 constexpr uint32_t kCntWrite = 0x048;
+constexpr uint32_t kCntGroup = 0x04c;
 constexpr uint32_t kCntLock = 0x050;
 constexpr uint32_t kAll = 0xffffffffu;
 
@@ -833,15 +834,17 @@ TestConfig two_lanes_one_line(const std::string& name, uint64_t seed) {
 }
 
 // counters over one store sequence to owned lines, closed by a fence: every SB entry is one lock and
-// one line write, so both rise by the stores less the merges
-void merge_sequence(Script& s, const std::string& what, const std::vector<uint64_t>& lines, int expect) {
-  auto before = std::make_shared<std::array<uint32_t, 3>>();
+// one line write, so both rise by the stores less the merges. CNT_GROUP rises by `groups` where the
+// rules fix it, and otherwise by at least one group per GROUP_LINES entries and at most one per entry.
+void merge_sequence(Script& s, const std::string& what, const std::vector<uint64_t>& lines, int expect, int groups = -1) {
+  auto before = std::make_shared<std::array<uint32_t, 4>>();
   s.read_into(kCntMerge, "merge");
   s.read_into(kCntLock, "lock");
   s.read_into(kCntWrite, "write");
+  s.read_into(kCntGroup, "group");
   s.check([before](Script& t) {
     *before = {static_cast<uint32_t>(t.values["merge"]), static_cast<uint32_t>(t.values["lock"]),
-               static_cast<uint32_t>(t.values["write"])};
+               static_cast<uint32_t>(t.values["write"]), static_cast<uint32_t>(t.values["group"])};
   });
   s.then([lines](Script& t) {
     std::map<uint64_t, uint64_t> word;
@@ -858,18 +861,23 @@ void merge_sequence(Script& s, const std::string& what, const std::vector<uint64
   s.read_into(kCntMerge, "merge");
   s.read_into(kCntLock, "lock");
   s.read_into(kCntWrite, "write");
-  s.check([before, what, expect, lines](Script& t) {
+  s.read_into(kCntGroup, "group");
+  s.check([before, what, expect, lines, groups](Script& t) {
     int merges = static_cast<int>(static_cast<uint32_t>(t.values["merge"]) - (*before)[0]);
     int locks = static_cast<int>(static_cast<uint32_t>(t.values["lock"]) - (*before)[1]);
     int writes = static_cast<int>(static_cast<uint32_t>(t.values["write"]) - (*before)[2]);
+    int written = static_cast<int>(static_cast<uint32_t>(t.values["group"]) - (*before)[3]);
     int entries = static_cast<int>(lines.size()) - expect;
     t.h.note(what + ": " + std::to_string(merges) + " merges, " + std::to_string(locks) + " locks, " +
-             std::to_string(writes) + " line writes");
+             std::to_string(writes) + " line writes, " + std::to_string(written) + " groups");
     if (merges != expect)
       t.h.fail(what + ": CNT_MERGE rose by " + std::to_string(merges) + ", expected " + std::to_string(expect));
     else if (locks != entries || writes != entries)
       t.h.fail(what + ": CNT_LOCK rose by " + std::to_string(locks) + " and CNT_WRITE by " + std::to_string(writes) +
                ", expected " + std::to_string(entries) + " each");
+    else if (groups >= 0 ? written != groups
+                         : (written > entries || written * kGroupLines < entries || written < 1))
+      t.h.fail(what + ": CNT_GROUP rose by " + std::to_string(written) + " for " + std::to_string(entries) + " entries");
   });
 }
 
@@ -935,9 +943,9 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
     s.write(kDrainTimer, 0xffff);
     s.write(kWatermark, static_cast<uint32_t>(kSbEntries));
 
-    merge_sequence(s, "groups: a b a", {a, b, a}, 1);
-    merge_sequence(s, "groups: a a a a", {a, a, a, a}, 3);
-    merge_sequence(s, "groups: p r p with p and r of one rank", {p, r, p}, 0);
+    merge_sequence(s, "groups: a b a", {a, b, a}, 1, 1);
+    merge_sequence(s, "groups: a a a a", {a, a, a, a}, 3, 1);
+    merge_sequence(s, "groups: p r p with p and r of one rank", {p, r, p}, 0, 3);
     merge_sequence(s, "groups: p q p r q", {p, q, p, r, q}, 1);
     std::vector<uint64_t> many;
     for (int i = 0; i <= kGroupLines; ++i) many.push_back(base + 8 + static_cast<uint64_t>(i));
@@ -946,7 +954,7 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
 
     // watermark of 4
     s.write(kWatermark, 4);
-    merge_sequence(s, "watermark 4: a b c a", {a, b, c, a}, 1);
+    merge_sequence(s, "watermark 4: a b c a", {a, b, c, a}, 1, 1);
     merge_sequence(s, "watermark 4: a b c d a", {a, b, c, d, a}, 0);
     s.write(kWatermark, static_cast<uint32_t>(kSbEntries));
 
@@ -987,11 +995,11 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
 
     // youngest entry only, then no coalescing
     s.write(kMode, 1);
-    merge_sequence(s, "mode 1: a b a a", {a, b, a, a}, 1);
-    merge_sequence(s, "mode 1: a a b b", {a, a, b, b}, 2);
-    merge_sequence(s, "mode 1: p q p", {p, q, p}, 0);
+    merge_sequence(s, "mode 1: a b a a", {a, b, a, a}, 1, 3);
+    merge_sequence(s, "mode 1: a a b b", {a, a, b, b}, 2, 2);
+    merge_sequence(s, "mode 1: p q p", {p, q, p}, 0, 3);
     s.write(kMode, 0);
-    merge_sequence(s, "mode 0: a a b b", {a, a, b, b}, 0);
+    merge_sequence(s, "mode 0: a a b b", {a, a, b, b}, 0, 4);
     s.write(kMode, 2);
 
     // narrow mode from a change of M, kept when M returns, until COMMIT
@@ -1002,8 +1010,8 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
       return true;
     });
     s.apb_done();
-    merge_sequence(s, "narrow: a b a a", {a, b, a, a}, 1);
-    merge_sequence(s, "narrow: p q p", {p, q, p}, 0);
+    merge_sequence(s, "narrow: a b a a", {a, b, a, a}, 1, 3);
+    merge_sequence(s, "narrow: p q p", {p, q, p}, 0, 3);
     s.write(kRankCap, static_cast<uint32_t>(cap));
     s.then([cap](Script& t) {
       t.h.firmware[t.core].wait_done();
@@ -1011,14 +1019,14 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
       return true;
     });
     s.apb_done();
-    merge_sequence(s, "narrow with M restored: a b a a", {a, b, a, a}, 1);
+    merge_sequence(s, "narrow with M restored: a b a a", {a, b, a, a}, 1, 3);
     s.write(kControl, 1);
     s.then([](Script& t) {
       t.h.firmware[t.core].read(kStatus, 0x0, 0x4);
       return true;
     });
     s.apb_done();
-    merge_sequence(s, "groups after COMMIT: a b a", {a, b, a}, 1);
+    merge_sequence(s, "groups after COMMIT: a b a", {a, b, a}, 1, 1);
 
     // the interface lets the second of two stores of one cycle merge into the first's entry but does
     // not require it, so the count of same-cycle pairs is only reported
@@ -1212,6 +1220,8 @@ struct ChangeWatch {
 void poll_change(Script& s, std::shared_ptr<ChangeWatch> watch) {
   Firmware& fw = s.h.firmware[s.core];
   fw.read_any(kStatus, [&s, &fw, watch](uint32_t value, bool) {
+    if (((value ^ (value >> 1)) & 0x1u) == 0)
+      s.h.fail("STATUS " + hex(value) + " after an accepted WAY_ENABLE write shows neither or both of busy and done");
     if (value & 0x1u) watch->last_busy = s.h.cycle;
     if ((value & 0x3u) == 0x2u) {
       watch->done = true;
