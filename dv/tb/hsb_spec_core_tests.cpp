@@ -753,7 +753,7 @@ TestConfig two_lanes_one_line(const std::string& name, uint64_t seed) {
     const uint64_t y = kScriptBase + 0x10 + static_cast<uint64_t>(kL1Sets) * kL1Ways;
     private_lines(h, 0, x, 1);
     private_lines(h, 0, y, 1);
-    auto rng = std::make_shared<Random>(0x5eed);
+    auto rng = std::make_shared<Random>(h.config.seed * 7919 + 1);
     for (int round = 0; round < 120; ++round) {
       s.then([rng, x, y, round](Script& t) {
         Random& r = *rng;
@@ -1383,7 +1383,7 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
     h.home.config.snoop_lines.insert(h.home.config.snoop_lines.end(), lines.begin(), lines.end());
     h.home.config.snoop_rate = 0.02;
 
-    auto rng = std::make_shared<Random>(0xf0d);
+    auto rng = std::make_shared<Random>(h.config.seed * 7919 + 2);
     auto until = std::make_shared<uint64_t>(0);
     s.then([rng, until, lines](Script& t) {
       Random& r = *rng;
