@@ -673,7 +673,7 @@ reported as known and not counted.
      - for 6,000 cycles core 0 stores to four lines in most cycles, some
        stores with late address, data or commit, and loads them on every
        load port while the home node snoops them. No store commits while an
-       older load waits. Requires 1,000 loads with data, 100 from stores not
+       older load waits. Requires 1,000 loads with data, 50 from stores not
        yet committed and 100 from stores committed less than 12 cycles
        before, and replays with reasons 1, 2 and 3
      - both

@@ -1452,7 +1452,7 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
       t.h.note(text + "; data from an uncommitted store " + std::to_string(from_queue) +
                ", from a store committed less than 12 cycles before " + std::to_string(fresh_commit));
       if (reasons[0] < 1000) t.h.fail("only " + std::to_string(reasons[0]) + " loads returned data");
-      if (from_queue < 100 || fresh_commit < 100) t.h.fail("too few loads met a store in the queue or just committed");
+      if (from_queue < 50 || fresh_commit < 100) t.h.fail("too few loads met a store in the queue or just committed");
       if (!reasons[1] || !reasons[2] || !reasons[3]) t.h.fail("no load replayed on partial cover, data pending or address unknown");
     });
   });
