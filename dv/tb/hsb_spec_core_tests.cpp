@@ -2,6 +2,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 
 #include "hsb_bits.h"
 #include "hsb_tb.h"
@@ -1214,6 +1215,8 @@ struct ChangeWatch {
   size_t amo = 0;
   size_t first_store = 0;
   size_t first_load = 0;
+  uint64_t first_ordered = 0;
+  std::set<uint64_t> new_lines;
 };
 
 // STATUS, CNT_LOCK and CNT_WRITE in turn until STATUS shows done
@@ -1271,12 +1274,21 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       // in the second change old-epoch groups of cold lines are still in the SB at the write
       if (pass == 1) {
         s.then([fresh](Script& t) {
-          for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + 16 + i % 6) << 6) + 8 * (i / 6), 3, 0x900 + i);
+          for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + 16 + i % 4) << 6) + 8 * (i / 4), 3, 0x900 + i);
           return true;
         });
         s.committed();
       }
-      s.then([watch, pass](Script& t) {
+      s.then([watch, fresh, pass](Script& t) {
+        // the prefetches of the new-epoch lines are Nacked, so only a lock phase can request them, ordered
+        for (uint64_t i = 0; i < 4; ++i) {
+          watch->new_lines.insert(fresh + 20 + 4 * static_cast<uint64_t>(pass) + i);
+          t.h.home.config.nack_prefetch_lines.insert(fresh + 20 + 4 * static_cast<uint64_t>(pass) + i);
+        }
+        t.h.home.on_request = [watch](int block, int opcode, uint64_t line, uint64_t cycle) {
+          if (block == 0 && (opcode == 1 || opcode == 2) && watch->new_lines.count(line) && !watch->first_ordered)
+            watch->first_ordered = cycle;
+        };
         watch->lock_base = static_cast<uint32_t>(t.values["lock"]);
         watch->write_base = static_cast<uint32_t>(t.values["write"]);
         ApbOp op;
@@ -1293,9 +1305,9 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       s.then([watch](Script&) { return watch->written != 0; });
 
       // new-epoch work: stores that merge, an AMO and loads of lines that miss
-      s.then([watch, fresh](Script& t) {
+      s.then([watch, fresh, pass](Script& t) {
         watch->first_store = t.entries.size();
-        for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + i % 4) << 6) + 8 * (i / 4), 3, 0x700 + i);
+        for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + 20 + 4 * pass + i % 4) << 6) + 8 * (i / 4), 3, 0x700 + i);
         watch->amo = t.push(Kind::Amo, (fresh + 5) << 6, 3, 3, 1);
         watch->first_load = t.loads.size();
         return true;
@@ -1333,11 +1345,21 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
           if (t.loads[i].answered && t.loads[i].reason == 0 && t.loads[i].answer_cycle < last_busy) load_done = true;
         if (!load_done) t.h.fail(tag + "no load of a missing line returned data while the change was busy");
         if (!watch->writes_made) t.h.fail(tag + "MODE and WATERMARK were not written while the change was busy");
+        if (watch->first_ordered && watch->first_ordered <= last_busy)
+          t.h.fail(tag + "ordered request for a new-epoch line at cycle " + std::to_string(watch->first_ordered) +
+                   " while STATUS still showed the change busy at cycle " + std::to_string(last_busy));
       });
       s.committed();
       s.fenced();
 
       // with seven ways left, eight lines of one set cannot all hit, so every set must miss at least once
+      s.then([watch](Script& t) { return watch->first_ordered != 0 || t.cycle > watch->written + 20000; });
+      s.check([watch, pass](Script& t) {
+        t.h.note("change " + std::to_string(pass) + ": first ordered request for a new-epoch line at cycle " +
+                 std::to_string(watch->first_ordered));
+        if (!watch->first_ordered)
+          t.h.fail("change " + std::to_string(pass) + ": no ordered request for a new-epoch line whose prefetches were Nacked");
+      });
       auto misses = std::make_shared<std::map<uint64_t, int>>();
       s.check([misses](Script& t) {
         t.h.home.on_request = [misses](int block, int opcode, uint64_t line, uint64_t) {
