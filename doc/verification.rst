@@ -687,9 +687,10 @@ reported as known and not counted.
        from a lock phase. The AMO must answer and the first ordered request
        must come after the last read that shows busy, and where the SB was
        empty at the write neither counter may rise before it. Each STATUS
-       read must show exactly one of busy and done. A load must return data and
-       MODE and WATERMARK writes must be accepted while busy. After done,
-       eight lines of every fourth set are loaded and every set must miss
+       read must show exactly one of busy and done. A load must return data
+       and MODE and WATERMARK writes must be accepted while busy. After
+       done, eight lines of every fourth set are loaded and every set must
+       miss
      - both
 
 Store streams
