@@ -677,6 +677,12 @@ reported as known and not counted.
        yet committed and 100 from stores committed less than 12 cycles
        before, and replays with reasons 1, 2 and 3
      - both
+   * - ``spec_forward_modes``
+     - as ``spec_forward_stream`` with AMOs of every operation among the
+       stores, while the firmware writes a random MODE, a DRAIN_TIMER of 1 to
+       100 and a random WATERMARK every few hundred cycles. Requires every
+       mode during the stream
+     - both
    * - ``spec_change_holds_new_epoch``
      - RANK_CAP at ``L1_SETS x 4``. Core 0 dirties every way of every set,
        then way 0 and later way 7 are disabled, the second time with

@@ -1397,8 +1397,8 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
 
 // a store most cycles and a load on every free port to the same few lines, so loads meet their older
 // stores in the SQ without data, committed, in the SB, during the bulk write and in the L1
-TestConfig forward_stream(const std::string& name, uint64_t seed) {
-  return script_test(name, seed, 60000, [](Harness& h, Script& s) {
+TestConfig forward_stream(const std::string& name, uint64_t seed, bool stir = false) {
+  return script_test(name, seed, 60000, [stir](Harness& h, Script& s) {
     const uint64_t base = kScriptBase + 0x30;
     std::vector<uint64_t> lines = {base, base + 1, base + 2, base + 3 + static_cast<uint64_t>(kL1Sets) * kL1Ways};
     for (uint64_t line : lines) private_lines(h, 0, line, 1);
@@ -1407,10 +1407,25 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
 
     auto rng = std::make_shared<Random>(h.config.seed * 7919 + 2);
     auto until = std::make_shared<uint64_t>(0);
-    s.then([rng, until, lines](Script& t) {
+    s.then([rng, until, lines, stir](Script& t) {
       Random& r = *rng;
       if (!*until) *until = t.cycle + 6000;
       if (t.cycle >= *until) return true;
+
+      // MODE, DRAIN_TIMER and WATERMARK rewritten every few hundred cycles
+      Firmware& fw = t.h.firmware[t.core];
+      if (stir && fw.idle() && r.chance(0.005)) {
+        uint32_t mode = static_cast<uint32_t>(r.below(3));
+        uint32_t timer = static_cast<uint32_t>(r.range(1, 100));
+        uint32_t watermark = static_cast<uint32_t>(r.range(1, kSbEntries));
+        fw.write(kMode, mode);
+        fw.write(kDrainTimer, timer);
+        fw.write(kWatermark, watermark);
+        fw.read(kMode, mode, kAll);
+        fw.read(kDrainTimer, timer, kAll);
+        fw.read(kWatermark, watermark, kAll);
+        t.h.cover["mode " + std::to_string(mode) + " during the stream"]++;
+      }
       auto pick = [&](int& size) {
         size = r.range(0, 3);
         return (lines[r.below(lines.size())] << 6) + (r.below(16) & ~((1ull << size) - 1));
@@ -1429,6 +1444,11 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
         if (entry.hold_commit && r.chance(0.15)) entry.hold_commit = false;
       }
       if (r.chance(0.01)) t.push(Kind::Fence, 0, 0, 0);
+      if (stir && r.chance(0.002)) {
+        int size = r.chance(0.5) ? 2 : 3;
+        uint64_t addr = (lines[r.below(lines.size())] << 6) + (r.below(16) & ~((1ull << size) - 1));
+        t.push(Kind::Amo, addr, size, r.next(), static_cast<int>(r.below(9)));
+      }
       // most loads wait until every older store has its address, so few replay with reason 3
       bool addresses_known = true;
       for (size_t i = t.next_commit; i < t.next_alloc; ++i) {
@@ -1448,6 +1468,17 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
       for (Entry& entry : t.entries) entry.hold_data = entry.hold_address = entry.hold_commit = false;
       return true;
     });
+    s.apb_done();
+    if (stir) {
+      s.write(kMode, 2);
+      s.write(kDrainTimer, 64);
+      s.write(kWatermark, kWatermarkReset);
+      s.check([](Script& t) {
+        for (int mode = 0; mode < 3; ++mode)
+          if (!t.h.cover["mode " + std::to_string(mode) + " during the stream"])
+            t.h.fail("cover point not reached: mode " + std::to_string(mode) + " during the stream");
+      });
+    }
     s.fenced();
     for (uint64_t line : lines)
       for (int word = 0; word < 2; ++word) s.load_value((line << 6) + 8 * static_cast<uint64_t>(word), 3);
@@ -1471,6 +1502,18 @@ TestConfig forward_stream(const std::string& name, uint64_t seed) {
       }
       std::string text = "loads by reason:";
       for (auto& entry : reasons) text += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
+      uint64_t amos = 0;
+      uint64_t wait = 0;
+      uint64_t perform = 0;
+      for (const Entry& entry : t.entries)
+        if (entry.kind == Kind::Amo && entry.done) {
+          amos++;
+          wait = std::max(wait, entry.commit_cycle - entry.alloc_cycle);
+          perform = std::max(perform, entry.done_cycle - entry.commit_cycle);
+        }
+      if (amos)
+        text += "; " + std::to_string(amos) + " AMOs, longest from allocation to commit " + std::to_string(wait) +
+                " and from commit to answer " + std::to_string(perform) + " cycles";
       t.h.note(text + "; data from an uncommitted store " + std::to_string(from_queue) +
                ", from a store committed less than 12 cycles before " + std::to_string(fresh_commit));
       if (reasons[0] < 1000) t.h.fail("only " + std::to_string(reasons[0]) + " loads returned data");
@@ -1588,6 +1631,7 @@ std::vector<TestCase> spec_core_tests() {
   tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
   tests.push_back({"spec_bound_wrap", 207, [] { return bound_wrap("spec_bound_wrap", 207); }});
   tests.push_back({"spec_forward_stream", 206, [] { return forward_stream("spec_forward_stream", 206); }});
+  tests.push_back({"spec_forward_modes", 208, [] { return forward_stream("spec_forward_modes", 208, true); }});
   tests.push_back(
       {"spec_change_holds_new_epoch", 205, [] { return change_holds_new_epoch("spec_change_holds_new_epoch", 205); }});
   return tests;
