@@ -226,7 +226,8 @@ class Script {
 
   // a load on the given port, or on the first free one; the bound is the index that the next
   // allocation takes
-  int issue_load(uint64_t addr, int size, int port = -1) {
+  // a load that an out-of-order core issues late gives the bound and older entries of its dispatch
+  int issue_load(uint64_t addr, int size, int port = -1, int bound = -1, size_t older = 0) {
     if (port < 0)
       for (int p = 0; p < kLoadPorts && port < 0; ++p)
         if (port_load[p] < 0 && load_slot[p] < 0) port = p;
@@ -234,8 +235,8 @@ class Script {
     LoadRecord record;
     record.addr = addr;
     record.size = size;
-    record.bound = (index_now + alloc_lanes) & kIndexMask;
-    record.older = next_alloc;
+    record.bound = bound >= 0 ? bound : (index_now + alloc_lanes) & kIndexMask;
+    record.older = bound >= 0 ? older : next_alloc;
     loads.push_back(record);
     load_slot[port] = static_cast<int>(loads.size()) - 1;
     return load_slot[port];
@@ -1304,15 +1305,42 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       });
       s.then([watch](Script&) { return watch->written != 0; });
 
-      // new-epoch work: stores that merge, an AMO and loads of lines that miss
+      // new-epoch work in program order: stores that merge, loads of lines that miss and of dirty lines
+      // of every way, some ahead of the walk and some behind it, then an AMO
       s.then([watch, fresh, pass](Script& t) {
         watch->first_store = t.entries.size();
         for (uint64_t i = 0; i < 12; ++i) t.push(Kind::Store, ((fresh + 20 + 4 * pass + i % 4) << 6) + 8 * (i / 4), 3, 0x700 + i);
+        return true;
+      });
+      s.then([](Script& t) { return t.next_alloc == t.entries.size(); });
+      auto batch = std::make_shared<std::vector<std::pair<uint64_t, int>>>();
+      auto dispatch = std::make_shared<std::pair<int, size_t>>();
+      s.then([watch, fresh, region, lines, pass, batch, dispatch](Script& t) {
+        *dispatch = {t.index_now, t.next_alloc};
+        for (uint64_t i = 0; i < 4; ++i) batch->push_back({(fresh + 8 + 4 * static_cast<uint64_t>(pass) + i) << 6, -1});
+        for (uint64_t i = 0; i < 96; ++i) {
+          uint64_t index = (i * 37 + static_cast<uint64_t>(pass) * 11) % lines;
+          batch->push_back({((region + index) << 6) + 8 * (index % 8), -1});
+        }
         watch->amo = t.push(Kind::Amo, (fresh + 5) << 6, 3, 3, 1);
         watch->first_load = t.loads.size();
         return true;
       });
-      for (uint64_t i = 0; i < 4; ++i) s.load_value((fresh + 8 + 4 * static_cast<uint64_t>(pass) + i) << 6, 3);
+      s.then([batch, dispatch](Script& t) {
+        bool all = true;
+        for (auto& item : *batch) {
+          if (item.second >= 0) {
+            const LoadRecord& record = t.loads[static_cast<size_t>(item.second)];
+            if (record.answered && record.reason == 0) continue;
+            all = false;
+            if (!record.answered) continue;
+          }
+          all = false;
+          int slot = t.issue_load(item.first, 3, -1, dispatch->first, dispatch->second);
+          if (slot >= 0) item.second = slot;
+        }
+        return all;
+      });
       s.then([watch](Script&) { return watch->done; });
       s.apb_done();
       s.check([watch, pass](Script& t) {
@@ -1341,9 +1369,16 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
         if (t.entries[watch->first_store].commit_cycle >= last_busy)
           t.h.fail(tag + "no new-epoch store was committed while the change was busy");
         bool load_done = false;
-        for (size_t i = watch->first_load; i < t.loads.size(); ++i)
-          if (t.loads[i].answered && t.loads[i].reason == 0 && t.loads[i].answer_cycle < last_busy) load_done = true;
+        int region_loads = 0;
+        for (size_t i = watch->first_load; i < t.loads.size(); ++i) {
+          const LoadRecord& record = t.loads[i];
+          if (!record.answered || record.reason != 0 || record.answer_cycle >= last_busy) continue;
+          if ((record.addr >> 6) >= kScriptBase + 0x8000) load_done = true;
+          else region_loads++;
+        }
         if (!load_done) t.h.fail(tag + "no load of a missing line returned data while the change was busy");
+        t.h.note(tag + std::to_string(region_loads) + " loads of dirty region lines returned data while busy");
+        if (!region_loads) t.h.fail(tag + "no load of a dirty region line returned data while the change was busy");
         if (!watch->writes_made) t.h.fail(tag + "MODE and WATERMARK were not written while the change was busy");
         if (watch->first_ordered && watch->first_ordered <= last_busy)
           t.h.fail(tag + "ordered request for a new-epoch line at cycle " + std::to_string(watch->first_ordered) +
