@@ -684,21 +684,19 @@ reported as known and not counted.
        mode during the stream
      - both
    * - ``spec_change_holds_new_epoch``
-     - RANK_CAP at ``L1_SETS x 4``. Core 0 dirties every way of every set,
-       then way 0 and later way 7 are disabled, the second time with
-       old-epoch groups of cold lines still in the SB. Stores, loads of
-       missing lines and of 96 dirty lines of every way, and an AMO follow
-       the write while STATUS, CNT_LOCK and CNT_WRITE are read in turn until
-       done. The home node Nacks the
-       prefetches of the new-epoch lines, so their ordered requests come
-       from a lock phase. The AMO must answer and the first ordered request
-       must come after the last read that shows busy, and where the SB was
-       empty at the write neither counter may rise before it. Each STATUS
-       read must show exactly one of busy and done. A load of a missing
+     - RANK_CAP at ``L1_SETS x 4``. Core 0 dirties every way of every set, then
+       way 0 and later way 7 are disabled, the second time with old-epoch
+       groups of cold lines still in the SB. Stores, loads of missing lines and
+       of 96 dirty lines of every way, and an AMO follow the write while
+       STATUS, CNT_LOCK and CNT_WRITE are read in turn until done. The home
+       node Nacks the prefetches of the new-epoch lines, so their ordered
+       requests come from a lock phase. The AMO must answer and the first
+       ordered request must come after the last read that shows busy, and where
+       the SB was empty at the write neither counter may rise before it. Each
+       STATUS read must show exactly one of busy and done. A load of a missing
        line and one of a dirty line must return data, and MODE and WATERMARK
-       writes must be accepted, while busy. After
-       done, eight lines of every fourth set are loaded and every set must
-       miss
+       writes must be accepted, while busy. After done, eight lines of every
+       fourth set are loaded and every set must miss
      - both
 
 Store streams
