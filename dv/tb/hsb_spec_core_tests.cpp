@@ -1475,7 +1475,8 @@ TestConfig forward_stream(const std::string& name, uint64_t seed, bool stir = fa
       }
       for (size_t i = t.next_commit; i < t.entries.size(); ++i) {
         Entry& entry = t.entries[i];
-        if ((entry.hold_data || entry.hold_address) && r.chance(0.4)) entry.hold_data = entry.hold_address = false;
+        if (entry.hold_address && r.chance(0.4)) entry.hold_address = false;
+        if (entry.hold_data && r.chance(0.1)) entry.hold_data = false;
         if (entry.hold_commit && r.chance(0.15)) entry.hold_commit = false;
       }
       if (r.chance(0.01)) t.push(Kind::Fence, 0, 0, 0);
