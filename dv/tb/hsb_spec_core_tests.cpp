@@ -954,6 +954,29 @@ TestConfig merge_counts(const std::string& name, uint64_t seed) {
     many.push_back(many.front());
     merge_sequence(s, "groups: GROUP_LINES + 1 lines, then the first", many, 0);
 
+    // a merge that would make a group of exactly GROUP_LINES lines is legal by the interface, but the
+    // open region may already have been sealed on reaching that many entries, so it is only reported
+    {
+      std::vector<uint64_t> full;
+      for (int i = 0; i < kGroupLines; ++i) full.push_back(base + 32 + static_cast<uint64_t>(i));
+      full.push_back(full.front());
+      auto before = std::make_shared<uint32_t>(0);
+      s.read_into(kCntMerge, "merge");
+      s.check([before](Script& t) { *before = static_cast<uint32_t>(t.values["merge"]); });
+      s.then([full](Script& t) {
+        for (size_t i = 0; i < full.size(); ++i) t.push(Kind::Store, (full[i] << 6) + (i ? 8 : 16), 3, 0x60 + i);
+        return true;
+      });
+      s.committed();
+      s.wait(40);
+      s.fenced();
+      s.read_into(kCntMerge, "merge");
+      s.check([before](Script& t) {
+        t.h.note("groups: GROUP_LINES lines, then the first: " +
+                 std::to_string(static_cast<uint32_t>(t.values["merge"]) - *before) + " merges");
+      });
+    }
+
     // watermark of 4
     s.write(kWatermark, 4);
     merge_sequence(s, "watermark 4: a b c a", {a, b, c, a}, 1, 1);
