@@ -1680,6 +1680,70 @@ TestConfig bound_wrap(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// at each s_fence_done the home node snoops the lines of the stores before the fence at once, so a
+// fence reported before its stores were written returns stale data
+TestConfig fence_visible(const std::string& name, uint64_t seed) {
+  TestConfig config = script_test(name, seed, 60000, [](Harness& h, Script& s) {
+    const uint64_t base = kScriptBase + 0x50;
+    std::vector<uint64_t> lines = {base, base + 1, base + 2, base + 3 + static_cast<uint64_t>(kL1Sets) * kL1Ways};
+    for (uint64_t line : lines) private_lines(h, 0, line, 1);
+    auto rng = std::make_shared<Random>(h.config.seed * 7919 + 3);
+
+    for (int round = 0; round < 150; ++round) {
+      auto fence_slot = std::make_shared<size_t>(0);
+      auto keys = std::make_shared<std::vector<std::pair<uint64_t, int>>>();
+      s.then([rng, lines, fence_slot](Script& t) {
+        Random& r = *rng;
+        int count = r.range(1, 8);
+        for (int i = 0; i < count; ++i) {
+          int size = r.range(0, 3);
+          uint64_t addr = (lines[r.below(lines.size())] << 6) + (r.below(64) & ~((1ull << size) - 1));
+          t.push(Kind::Store, addr, size, r.next());
+        }
+        *fence_slot = t.push(Kind::Fence, 0, 0, 0);
+        return true;
+      });
+      s.then([rng, lines, fence_slot, keys, round](Script& t) {
+        if (!t.entries[*fence_slot].done) return false;
+        Random& r = *rng;
+        for (uint64_t line : lines)
+          if (r.chance(0.6)) keys->push_back({line, t.h.home.start_evict(line, round % 3 == 2 ? 1 : 0, 1u, t.h.cycle)});
+        t.h.cover["snoops at s_fence_done"] += keys->size();
+        return true;
+      });
+      s.then([keys](Script& t) {
+        for (auto& key : *keys)
+          if (t.h.home.txns.count(key.second)) return false;
+        return true;
+      });
+      s.check([keys, fence_slot](Script& t) {
+        for (auto& key : *keys) {
+          Line& data = t.h.home.mem(key.first);
+          for (uint64_t word = 0; word < 8; ++word) {
+            uint64_t value = 0;
+            for (int b = 7; b >= 0; --b) value = (value << 8) | data[word * 8 + static_cast<uint64_t>(b)];
+            uint64_t expect = t.expected((key.first << 6) + 8 * word, 3, *fence_slot);
+            if (value != expect)
+              t.h.fail("line " + hex(key.first) + " word " + std::to_string(word) + " snooped at s_fence_done holds " +
+                       hex(value) + ", expected " + hex(expect));
+          }
+        }
+      });
+    }
+    s.check([](Script& t) {
+      t.h.note("snoops sent at s_fence_done " + std::to_string(t.h.cover["snoops at s_fence_done"]));
+      if (t.h.cover["snoops at s_fence_done"] < 200) t.h.fail("fewer than 200 snoops sent at s_fence_done");
+    });
+  });
+  auto setup = config.setup;
+  config.setup = [setup](Harness& h) {
+    setup(h);
+    h.home.config.min_latency = 1;
+    h.home.config.max_latency = 1;
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_core_tests() {
@@ -1688,6 +1752,7 @@ std::vector<TestCase> spec_core_tests() {
   tests.push_back({"spec_two_lanes_one_line", 202, [] { return two_lanes_one_line("spec_two_lanes_one_line", 202); }});
   tests.push_back({"spec_merge_counts", 203, [] { return merge_counts("spec_merge_counts", 203); }});
   tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
+  tests.push_back({"spec_fence_visible", 209, [] { return fence_visible("spec_fence_visible", 209); }});
   tests.push_back({"spec_bound_wrap", 207, [] { return bound_wrap("spec_bound_wrap", 207); }});
   tests.push_back({"spec_forward_stream", 206, [] { return forward_stream("spec_forward_stream", 206); }});
   tests.push_back({"spec_forward_modes", 208, [] { return forward_stream("spec_forward_modes", 208, true); }});
