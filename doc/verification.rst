@@ -663,10 +663,11 @@ reported as known and not counted.
      - both
    * - ``spec_fence_visible``
      - every home message takes one cycle. In 150 rounds core 0 stores one
-       to eight times to four lines and commits a fence, and in the cycle of
-       its ``s_fence_done`` the home node snoops about half of the lines
-       (SnpShared, or SnpUnique in every third round). Once the snoops end,
-       memory must hold every store before the fence. Requires 200 snoops
+       to eight times to four lines and commits a fence, or in every fourth
+       round an AMO, and in the cycle of its ``s_fence_done`` or AMO response
+       the home node snoops about half of the lines (SnpShared, or SnpUnique
+       in every third round). Once the snoops end, memory must hold every
+       store before the fence and the AMO's result. Requires 200 snoops
      - both
    * - ``spec_bound_wrap``
      - every home message takes 20 to 30 cycles. In 24 rounds core 0 loads a

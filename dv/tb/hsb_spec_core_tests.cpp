@@ -1680,8 +1680,8 @@ TestConfig bound_wrap(const std::string& name, uint64_t seed) {
   return config;
 }
 
-// at each s_fence_done the home node snoops the lines of the stores before the fence at once, so a
-// fence reported before its stores were written returns stale data
+// at each s_fence_done or AMO response the home node snoops the lines of the stores before it at
+// once, so a fence or AMO answered before its stores were written returns stale data
 TestConfig fence_visible(const std::string& name, uint64_t seed) {
   TestConfig config = script_test(name, seed, 60000, [](Harness& h, Script& s) {
     const uint64_t base = kScriptBase + 0x50;
@@ -1692,7 +1692,7 @@ TestConfig fence_visible(const std::string& name, uint64_t seed) {
     for (int round = 0; round < 150; ++round) {
       auto fence_slot = std::make_shared<size_t>(0);
       auto keys = std::make_shared<std::vector<std::pair<uint64_t, int>>>();
-      s.then([rng, lines, fence_slot](Script& t) {
+      s.then([rng, lines, fence_slot, round](Script& t) {
         Random& r = *rng;
         int count = r.range(1, 8);
         for (int i = 0; i < count; ++i) {
@@ -1700,7 +1700,14 @@ TestConfig fence_visible(const std::string& name, uint64_t seed) {
           uint64_t addr = (lines[r.below(lines.size())] << 6) + (r.below(64) & ~((1ull << size) - 1));
           t.push(Kind::Store, addr, size, r.next());
         }
-        *fence_slot = t.push(Kind::Fence, 0, 0, 0);
+        // every fourth round ends with an AMO, which orders like a fence and answers once it has written
+        if (round % 4 == 3) {
+          int size = r.chance(0.5) ? 2 : 3;
+          uint64_t addr = (lines[r.below(lines.size())] << 6) + (r.below(64) & ~((1ull << size) - 1));
+          *fence_slot = t.push(Kind::Amo, addr, size, r.next(), static_cast<int>(r.below(9)));
+        } else {
+          *fence_slot = t.push(Kind::Fence, 0, 0, 0);
+        }
         return true;
       });
       s.then([rng, lines, fence_slot, keys, round](Script& t) {
@@ -1722,7 +1729,7 @@ TestConfig fence_visible(const std::string& name, uint64_t seed) {
           for (uint64_t word = 0; word < 8; ++word) {
             uint64_t value = 0;
             for (int b = 7; b >= 0; --b) value = (value << 8) | data[word * 8 + static_cast<uint64_t>(b)];
-            uint64_t expect = t.expected((key.first << 6) + 8 * word, 3, *fence_slot);
+            uint64_t expect = t.expected((key.first << 6) + 8 * word, 3, *fence_slot + 1);
             if (value != expect)
               t.h.fail("line " + hex(key.first) + " word " + std::to_string(word) + " snooped at s_fence_done holds " +
                        hex(value) + ", expected " + hex(expect));
@@ -1731,7 +1738,10 @@ TestConfig fence_visible(const std::string& name, uint64_t seed) {
       });
     }
     s.check([](Script& t) {
-      t.h.note("snoops sent at s_fence_done " + std::to_string(t.h.cover["snoops at s_fence_done"]));
+      int amos = 0;
+      for (const Entry& entry : t.entries) amos += entry.kind == Kind::Amo && entry.done;
+      t.h.note("snoops sent at s_fence_done or an AMO response " + std::to_string(t.h.cover["snoops at s_fence_done"]) +
+               ", AMOs " + std::to_string(amos));
       if (t.h.cover["snoops at s_fence_done"] < 200) t.h.fail("fewer than 200 snoops sent at s_fence_done");
     });
   });
