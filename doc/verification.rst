@@ -661,6 +661,14 @@ reported as known and not counted.
        the AMO and a fence behind it are flushed instead, and neither may
        perform or answer
      - both
+   * - ``spec_watermark_occupancy``
+     - every home message takes 25 to 30 cycles, WATERMARK is 4 and
+       DRAIN_TIMER 0xffff. After a round of stores d, e, d to owned lines
+       alone, which must merge once, eight rounds store to three cold lines,
+       seal them with a MODE write and store d, e, d, which must not merge,
+       because the sealed entries count towards the occupancy. Requires that
+       in half of the rounds no line was written by the commit of d, e, d
+     - both
    * - ``spec_fence_visible``
      - every home message takes one cycle. In 150 rounds core 0 stores one
        to eight times to four lines and commits a fence, or in every fourth

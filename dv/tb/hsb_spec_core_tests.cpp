@@ -1754,6 +1754,75 @@ TestConfig fence_visible(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// WATERMARK counts every SB entry: with a sealed group of three cold lines still waiting for
+// ownership, the fourth entry reaches a WATERMARK of 4 and seals the open region
+TestConfig watermark_occupancy(const std::string& name, uint64_t seed) {
+  TestConfig config = script_test(name, seed, 60000, [](Harness& h, Script& s) {
+    const uint64_t cold = kScriptBase + 0x2000;
+    const uint64_t warm = kScriptBase + 0x2800;
+    const int rounds = 8;
+    private_lines(h, 0, cold, 3 * rounds);
+    private_lines(h, 0, warm, 4);
+
+    s.check([](Script& t) { t.commit_gap = 2; });
+    s.write(kDrainTimer, 0xffff);
+    for (uint64_t i = 0; i < 4; ++i) s.store((warm + i) << 6, 3, i);
+    s.fenced();
+    s.write(kWatermark, 4);
+
+    // a round without the cold group first: d e d makes two entries and merges once
+    for (int round = -1; round < rounds; ++round) {
+      uint64_t d = warm + static_cast<uint64_t>((round + 2) % 2);
+      uint64_t e = warm + 2 + static_cast<uint64_t>((round + 2) % 2);
+      auto before = std::make_shared<std::array<uint32_t, 2>>();
+      s.read_into(kCntMerge, "merge");
+      s.read_into(kCntWrite, "write");
+      s.check([before](Script& t) {
+        *before = {static_cast<uint32_t>(t.values["merge"]), static_cast<uint32_t>(t.values["write"])};
+      });
+      if (round >= 0) {
+        for (uint64_t i = 0; i < 3; ++i) s.store((cold + 3 * static_cast<uint64_t>(round) + i) << 6, 3, 0x300 + i);
+        s.committed();
+        s.wait(10);
+      }
+      s.write(kMode, 2);
+      s.store(d << 6, 3, 0x400);
+      s.store(e << 6, 3, 0x401);
+      s.store((d << 6) + 8, 3, 0x402);
+      s.committed();
+      s.read_into(kCntWrite, "write");
+      s.check([before, round](Script& t) {
+        // the cold group was still in the SB when d arrived if no line was written by now
+        if (round >= 0 && static_cast<uint32_t>(t.values["write"]) == (*before)[1])
+          t.h.cover["cold group in the SB behind d e d"]++;
+      });
+      s.fenced();
+      s.read_into(kCntMerge, "merge");
+      s.check([before, round](Script& t) {
+        int merges = static_cast<int>(static_cast<uint32_t>(t.values["merge"]) - (*before)[0]);
+        int expect = round < 0 ? 1 : 0;
+        if (merges != expect)
+          t.h.fail("round " + std::to_string(round) + ": d e d " + (round < 0 ? "alone" : "behind a sealed group of three") +
+                   " gave " + std::to_string(merges) + " merges with WATERMARK 4, expected " + std::to_string(expect));
+      });
+    }
+    s.check([rounds](Script& t) {
+      int held = static_cast<int>(t.h.cover["cold group in the SB behind d e d"]);
+      t.h.note(std::to_string(held) + " of " + std::to_string(rounds) + " rounds had no line written by the commit of d e d");
+      if (held < rounds / 2) t.h.fail("the cold group was written before d e d in most rounds");
+    });
+    s.write(kWatermark, kWatermarkReset);
+    s.write(kDrainTimer, 64);
+  });
+  auto setup = config.setup;
+  config.setup = [setup](Harness& h) {
+    setup(h);
+    h.home.config.min_latency = 25;
+    h.home.config.max_latency = 30;
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_core_tests() {
@@ -1762,6 +1831,7 @@ std::vector<TestCase> spec_core_tests() {
   tests.push_back({"spec_two_lanes_one_line", 202, [] { return two_lanes_one_line("spec_two_lanes_one_line", 202); }});
   tests.push_back({"spec_merge_counts", 203, [] { return merge_counts("spec_merge_counts", 203); }});
   tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
+  tests.push_back({"spec_watermark_occupancy", 210, [] { return watermark_occupancy("spec_watermark_occupancy", 210); }});
   tests.push_back({"spec_fence_visible", 209, [] { return fence_visible("spec_fence_visible", 209); }});
   tests.push_back({"spec_bound_wrap", 207, [] { return bound_wrap("spec_bound_wrap", 207); }});
   tests.push_back({"spec_forward_stream", 206, [] { return forward_stream("spec_forward_stream", 206); }});
