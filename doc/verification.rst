@@ -669,6 +669,16 @@ reported as known and not counted.
        because the sealed entries count towards the occupancy. Requires that
        in half of the rounds no line was written by the commit of d, e, d
      - both
+   * - ``spec_miss_capacity``
+     - every home message takes 80 to 90 cycles and ``m_req_ready`` and
+       ``m_srsp_ready`` are always high. In four rounds core 0 loads two
+       words of each of ``MSHRS`` + 8 cold lines, again after every replay.
+       No more than ``MSHRS`` - 1 lines may wait on misses at once, and that
+       many must, no ReadShared or ReadUniquePrefetch may carry the last
+       MSHR id, and no load may get reason 6 while another load of its line
+       waits on a miss or while at most ``MSHRS`` - 3 read transactions were
+       open from its issue to its answer
+     - both
    * - ``spec_fence_visible``
      - every home message takes one cycle. In 150 rounds core 0 stores one
        to eight times to four lines and commits a fence, or in every fourth

@@ -106,6 +106,8 @@ struct Entry {
 };
 
 struct LoadRecord {
+  uint64_t issue_cycle = 0;
+  bool counted = false;
   uint64_t addr = 0;
   int size = 3;
   int bound = 0;
@@ -237,6 +239,7 @@ class Script {
     record.size = size;
     record.bound = bound >= 0 ? bound : (index_now + alloc_lanes) & kIndexMask;
     record.older = bound >= 0 ? older : next_alloc;
+    record.issue_cycle = cycle;
     loads.push_back(record);
     load_slot[port] = static_cast<int>(loads.size()) - 1;
     return load_slot[port];
@@ -1823,6 +1826,113 @@ TestConfig watermark_occupancy(const std::string& name, uint64_t seed) {
   return config;
 }
 
+// load misses to more lines than there are MSHRs: at most MSHRS - 1 lines wait at once, the last MSHR
+// never carries a ReadShared, and a load to a line that already waits joins it
+TestConfig miss_capacity(const std::string& name, uint64_t seed) {
+  TestConfig config = script_test(name, seed, 60000, [](Harness& h, Script& s) {
+    const uint64_t cold = kScriptBase + 0x3000;
+    const int count = kMshrs + 8;
+    const int rounds = 4;
+    private_lines(h, 0, cold, static_cast<uint64_t>(count * rounds));
+
+    struct Watch {
+      int most_waiting = 0;
+      int no_mshr = 0;
+      int no_mshr_early = 0;
+      int joined = 0;
+      std::map<uint64_t, int> open_reads;
+    };
+    auto watch = std::make_shared<Watch>();
+    for (int round = 0; round < rounds; ++round) {
+      auto items = std::make_shared<std::vector<std::pair<uint64_t, int>>>();
+      s.then([items, cold, round](Script& t) {
+        for (int i = 0; i < count; ++i) {
+          uint64_t line = cold + static_cast<uint64_t>(round * count + i);
+          items->push_back({(line << 6) + 8 * static_cast<uint64_t>(i % 8), -1});
+          items->push_back({(line << 6) + 8 * static_cast<uint64_t>((i + 3) % 8), -1});
+        }
+        return true;
+      });
+      s.then([items, watch](Script& t) {
+        // lines with a load accepted at least 8 cycles ago and not answered wait on a miss
+        std::set<uint64_t> waiting;
+        for (auto& item : *items) {
+          if (item.second < 0) continue;
+          const LoadRecord& record = t.loads[static_cast<size_t>(item.second)];
+          if (!record.answered && record.accepted && record.issue_cycle + 8 <= t.cycle) waiting.insert(record.addr >> 6);
+        }
+        watch->most_waiting = std::max(watch->most_waiting, static_cast<int>(waiting.size()));
+        if (static_cast<int>(waiting.size()) > kMshrs - 1)
+          t.h.fail(std::to_string(waiting.size()) + " lines wait on load misses, more than MSHRS - 1");
+        int open_reads = 0;
+        for (auto& entry : t.h.home.ports[t.core].txns) {
+          if (entry.second.opcode != 4) open_reads++;
+          if (entry.first == kMshrs - 1 && (entry.second.opcode == 0 || entry.second.opcode == 3))
+            t.h.fail("request opcode " + std::to_string(entry.second.opcode) + " on the reserved MSHR id " +
+                     std::to_string(entry.first));
+        }
+        watch->open_reads[t.cycle] = open_reads;
+
+        bool all = true;
+        for (auto& item : *items) {
+          if (item.second >= 0) {
+            LoadRecord& record = t.loads[static_cast<size_t>(item.second)];
+            if (record.answered && record.reason == 0) continue;
+            all = false;
+            if (!record.answered) continue;
+            if (record.reason == 6 && !record.counted) {
+              // the lines that waited on a miss when this load looked for an MSHR, and the most read
+              // transactions open at the home node from its issue to its answer
+              record.counted = true;
+              watch->no_mshr++;
+              std::set<uint64_t> busy;
+              for (auto& other : *items) {
+                if (other.second < 0) continue;
+                const LoadRecord& load = t.loads[static_cast<size_t>(other.second)];
+                if (load.accepted && load.issue_cycle + 8 <= record.issue_cycle &&
+                    (!load.answered || load.answer_cycle > record.answer_cycle))
+                  busy.insert(load.addr >> 6);
+              }
+              int most_open = 0;
+              for (auto it = watch->open_reads.lower_bound(record.issue_cycle);
+                   it != watch->open_reads.end() && it->first <= record.answer_cycle; ++it)
+                most_open = std::max(most_open, it->second);
+              if (most_open < kMshrs - 3) watch->no_mshr_early++;
+              if (busy.count(record.addr >> 6)) watch->joined++;
+            }
+            if (t.cycle < record.answer_cycle + 4) continue;
+          }
+          all = false;
+          int slot = t.issue_load(item.first, 3);
+          if (slot >= 0) item.second = slot;
+        }
+        return all;
+      });
+      s.wait(200);
+    }
+    s.check([watch](Script& t) {
+      t.h.note("most lines waiting on load misses " + std::to_string(watch->most_waiting) + ", loads answered no MSHR " +
+               std::to_string(watch->no_mshr) + ", of which with a load of the same line waiting " +
+               std::to_string(watch->joined));
+      if (watch->no_mshr == 0) t.h.fail("no load was answered with reason 6");
+      if (watch->most_waiting < kMshrs - 1)
+        t.h.fail("at most " + std::to_string(watch->most_waiting) + " lines waited on load misses at once, fewer than MSHRS - 1");
+      if (watch->no_mshr_early)
+        t.h.fail(std::to_string(watch->no_mshr_early) + " loads got reason 6 while at most MSHRS - 3 read transactions were open");
+      if (watch->joined) t.h.fail(std::to_string(watch->joined) + " loads got reason 6 while a load of their line waited on a miss");
+    });
+  });
+  auto setup = config.setup;
+  config.setup = [setup](Harness& h) {
+    setup(h);
+    h.home.config.min_latency = 80;
+    h.home.config.max_latency = 90;
+    h.home.config.srsp_ready = 1.0;
+    h.home.config.req_ready = 1.0;
+  };
+  return config;
+}
+
 }  // namespace
 
 std::vector<TestCase> spec_core_tests() {
@@ -1832,6 +1942,7 @@ std::vector<TestCase> spec_core_tests() {
   tests.push_back({"spec_merge_counts", 203, [] { return merge_counts("spec_merge_counts", 203); }});
   tests.push_back({"spec_replay_other_line", 204, [] { return replay_other_line("spec_replay_other_line", 204); }});
   tests.push_back({"spec_watermark_occupancy", 210, [] { return watermark_occupancy("spec_watermark_occupancy", 210); }});
+  tests.push_back({"spec_miss_capacity", 211, [] { return miss_capacity("spec_miss_capacity", 211); }});
   tests.push_back({"spec_fence_visible", 209, [] { return fence_visible("spec_fence_visible", 209); }});
   tests.push_back({"spec_bound_wrap", 207, [] { return bound_wrap("spec_bound_wrap", 207); }});
   tests.push_back({"spec_forward_stream", 206, [] { return forward_stream("spec_forward_stream", 206); }});
