@@ -33,16 +33,6 @@ constexpr uint64_t kBackPrivate = 0xb0000;
 // a replay or an AMO that only a seal can end must finish well inside the largest drain timer
 constexpr uint64_t kPartialLimit = 2000;
 
-Instr amo_op(int op, uint64_t addr, int size, uint64_t operand) {
-  Instr instr;
-  instr.kind = Kind::Amo;
-  instr.amo_op = op;
-  instr.addr = addr;
-  instr.size = size;
-  instr.data = operand;
-  return instr;
-}
-
 // random loads, stores and fences on the other cores
 void background(Harness& h, uint32_t cores, double fence_rate = 0.01) {
   std::vector<uint64_t> shared;
@@ -226,9 +216,8 @@ class Script {
     return instr;
   }
 
-  // a load on the given port, or on the first free one; the bound is the index that the next
-  // allocation takes
-  // a load that an out-of-order core issues late gives the bound and older entries of its dispatch
+  // a load on the given port, or on the first free one. Its bound is the index that the next
+  // allocation takes, unless a load that an out-of-order core issues late gives those of its dispatch.
   int issue_load(uint64_t addr, int size, int port = -1, int bound = -1, size_t older = 0) {
     if (port < 0)
       for (int p = 0; p < kLoadPorts && port < 0; ++p)
@@ -1845,7 +1834,7 @@ TestConfig miss_capacity(const std::string& name, uint64_t seed) {
     auto watch = std::make_shared<Watch>();
     for (int round = 0; round < rounds; ++round) {
       auto items = std::make_shared<std::vector<std::pair<uint64_t, int>>>();
-      s.then([items, cold, round](Script& t) {
+      s.then([items, cold, round](Script&) {
         for (int i = 0; i < count; ++i) {
           uint64_t line = cold + static_cast<uint64_t>(round * count + i);
           items->push_back({(line << 6) + 8 * static_cast<uint64_t>(i % 8), -1});
