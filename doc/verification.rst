@@ -722,7 +722,8 @@ reported as known and not counted.
        STATUS read must show exactly one of busy and done. A load of a missing
        line and one of a dirty line must return data, and MODE and WATERMARK
        writes must be accepted, while busy. After done, eight lines of every
-       fourth set are loaded and every set must miss
+       fourth set are loaded and every set must miss, and STATUS must still
+       show done and EPOCH the next epoch
      - both
 
 Store streams

@@ -16,6 +16,7 @@ constexpr uint32_t kWayEnable = 0x014;
 constexpr uint32_t kRankCap = 0x018;
 constexpr uint32_t kControl = 0x01c;
 constexpr uint32_t kStatus = 0x020;
+constexpr uint32_t kEpoch = 0x024;
 constexpr uint32_t kCntMerge = 0x044;
 constexpr uint32_t kCntWrite = 0x048;
 constexpr uint32_t kCntGroup = 0x04c;
@@ -1286,6 +1287,7 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       s.wait(100);
       s.read_into(kCntLock, "lock");
       s.read_into(kCntWrite, "write");
+      s.read_into(kEpoch, "epoch");
 
       // in the second change old-epoch groups of cold lines are still in the SB at the write
       if (pass == 1) {
@@ -1401,6 +1403,15 @@ TestConfig change_holds_new_epoch(const std::string& name, uint64_t seed) {
       });
       s.committed();
       s.fenced();
+
+      // done and the next epoch stay until the next change
+      s.then([](Script& t) {
+        Firmware& fw = t.h.firmware[t.core];
+        fw.read(kStatus, 0x2u, 0x3u);
+        fw.read(kEpoch, static_cast<uint32_t>(t.values["epoch"] + 1) & 0x3u, kAll);
+        return true;
+      });
+      s.apb_done();
 
       // with seven ways left, eight lines of one set cannot all hit, so every set must miss at least once
       s.then([watch](Script& t) { return watch->first_ordered != 0 || t.cycle > watch->written + 20000; });
