@@ -70,6 +70,13 @@ Harness
        and short resets
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
+   * - ``dv/tb/hsb_spec_core_tests.cpp``
+     - tests that drive core 0 cycle by cycle at its ports while the other
+       cores run random traffic. Each access of its firmware has random
+       ``s_apb_pstrb`` and ``s_apb_pprot``. At the end CNT_NACK of every core
+       must equal the SnpNack responses that the home node took from it, and
+       in the tests without AMOs CNT_COMMIT of core 0 must equal its
+       committed stores
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
@@ -746,6 +753,106 @@ passed otherwise. Any other failure of a listed test fails.
        offered and refused, and a go-ahead taken before the write-back
        data. A store and a load arrive in the first cycle after each reset,
        and no message of a transaction from before it may follow
+     - both
+   * - ``spec_sq_capacity_flush``
+     - in four rounds core 0 fills the SQ with entries that get no execution
+       writes, and ``s_alloc_ready`` must be high exactly while
+       ``COMMIT_WIDTH`` entries are free. A flush of the youngest entry with
+       ``COMMIT_WIDTH`` allocations in its cycle must free them all, and a
+       flush in the cycle of the commits of the oldest entries and of new
+       allocations must leave only the committed stores visible.
+       ``s_alloc_index`` must advance by the allocations of every cycle
+       without a flush
+     - both
+   * - ``spec_two_lanes_one_line``
+     - core 0 commits 120 pairs of stores in one cycle each, to the same
+       bytes, to one line or to two lines of one rank, and loads them. Every
+       ten pairs two fences commit in one cycle and each must get its own
+       ``s_fence_done``. Requires 100 pairs in one cycle in the large build
+     - both
+   * - ``spec_merge_counts``
+     - core 0 stores to owned lines with DRAIN_TIMER 0xffff and WATERMARK at
+       ``SB_ENTRIES``, and CNT_MERGE must rise by the merges that the rules
+       give, CNT_LOCK and CNT_WRITE by the stores less the merges, and
+       CNT_GROUP by the groups where the rules fix their number: lines of
+       one rank, ``GROUP_LINES`` + 1 lines, WATERMARK 4, DRAIN_TIMER 200,
+       MODE and RANK_CAP writes between stores, modes 0 and 1, narrow mode
+       from a lower cap and after the cap is restored, and group mode after
+       COMMIT. Merges of two stores committed in one cycle are reported
+     - both
+   * - ``spec_replay_other_line``
+     - with DRAIN_TIMER 0xffff, a load of an owned line must get reason 3
+       behind an older store to another line without address, reason 4
+       behind an uncommitted AMO to another line, and none of reasons 1 to
+       4 behind a store to another line without data. A load over a lone
+       unsealed SB byte must replay with reason 1 and complete within 2,000
+       cycles, and so must an AMO behind an unsealed store. In three rounds
+       the AMO and a fence behind it are flushed instead, and neither may
+       perform or answer
+     - both
+   * - ``spec_watermark_occupancy``
+     - every home message takes 25 to 30 cycles, WATERMARK is 4 and
+       DRAIN_TIMER 0xffff. After a round of stores d, e, d to owned lines
+       alone, which must merge once, eight rounds store to three cold lines,
+       seal them with a MODE write and store d, e, d, which must not merge,
+       because the sealed entries count towards the occupancy. Requires that
+       in half of the rounds no line was written by the commit of d, e, d
+     - both
+   * - ``spec_miss_capacity``
+     - every home message takes 80 to 90 cycles and ``m_req_ready`` and
+       ``m_srsp_ready`` are always high. In four rounds core 0 loads two
+       words of each of ``MSHRS`` + 8 cold lines, again after every replay.
+       No more than ``MSHRS`` - 1 lines may wait on misses at once, and that
+       many must, no ReadShared or ReadUniquePrefetch may carry the last
+       MSHR id, and no load may get reason 6 while another load of its line
+       waits on a miss or while at most ``MSHRS`` - 3 read transactions were
+       open from its issue to its answer
+     - both
+   * - ``spec_fence_visible``
+     - every home message takes one cycle. In 150 rounds core 0 stores one
+       to eight times to four lines and commits a fence, or in every fourth
+       round an AMO, and in the cycle of its ``s_fence_done`` or AMO response
+       the home node snoops about half of the lines (SnpShared, or SnpUnique
+       in every third round). Once the snoops end, memory must hold every
+       store before the fence and the AMO's result. Requires 200 snoops
+     - both
+   * - ``spec_bound_wrap``
+     - every home message takes 20 to 30 cycles. In 24 rounds core 0 loads a
+       cold line behind zero to three older stores, and while the load waits
+       on its miss every younger entry is a store to the loaded bytes,
+       either until the queue is full or with its indices flushed and
+       allocated again. The load must return the value from before those
+       stores. Requires both cases with data returned
+     - both
+   * - ``spec_forward_stream``
+     - for 6,000 cycles core 0 stores to four lines in most cycles, some
+       stores with late address, data or commit, and loads them on every
+       load port while the home node snoops them. No store commits while an
+       older load waits. Requires 1,000 loads with data, 50 from stores not
+       yet committed and 100 from stores committed less than 12 cycles
+       before, and replays with reasons 1, 2 and 3
+     - both
+   * - ``spec_forward_modes``
+     - as ``spec_forward_stream`` with AMOs of every operation among the
+       stores, while the firmware writes a random MODE, a DRAIN_TIMER of 1 to
+       100 and a random WATERMARK every few hundred cycles. Requires every
+       mode during the stream
+     - both
+   * - ``spec_change_holds_new_epoch``
+     - RANK_CAP at ``L1_SETS x 4``. Core 0 dirties every way of every set, then
+       way 0 and later way 7 are disabled, the second time with old-epoch
+       groups of cold lines still in the SB. Stores, loads of missing lines and
+       of 96 dirty lines of every way, and an AMO follow the write while
+       STATUS, CNT_LOCK and CNT_WRITE are read in turn until done. The home
+       node Nacks the prefetches of the new-epoch lines, so their ordered
+       requests come from a lock phase. The AMO must answer and the first
+       ordered request must come after the last read that shows busy, and where
+       the SB was empty at the write neither counter may rise before it. Each
+       STATUS read must show exactly one of busy and done. A load of a missing
+       line and one of a dirty line must return data, and MODE and WATERMARK
+       writes must be accepted, while busy. After done, eight lines of every
+       fourth set are loaded and every set must miss, and STATUS must still
+       show done and EPOCH the next epoch
      - both
 
 Store streams

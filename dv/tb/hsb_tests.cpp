@@ -921,5 +921,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : snoop_stall_tests()) tests.push_back(test);
   for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
   for (TestCase& test : spec_l2_tests()) tests.push_back(test);
+  for (TestCase& test : spec_core_tests()) tests.push_back(test);
   return tests;
 }
