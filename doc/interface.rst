@@ -297,7 +297,8 @@ Fence and AMO completion
 ``s_fence_done`` pulses once per committed fence, in commit order, when every
 store committed before that fence is globally visible. ``s_amo_resp_valid``
 pulses once per committed AMO, in the cycle in which the AMO's line is
-unlocked. A 32-bit AMO works on the aligned word and computes in 32 bits; its
+unlocked, so the AMO's write and every store committed before it are
+globally visible at the response. A 32-bit AMO works on the aligned word and computes in 32 bits; its
 response is the old 32-bit value, zero-extended.
 
 Load ports
@@ -469,8 +470,9 @@ Ordering at the core side
    * - load and younger store to one byte
      - never the younger store's value
    * - two stores to one line in one cycle
-     - applied in lane order; the second may merge into the entry the first
-       created
+     - applied in lane order; the second merges into the entry the first
+       created when the merge rule of the mode allows it, and the order of
+       the two is kept either way
    * - flush and commit in one cycle
      - the commits apply to older entries first, then the flush
    * - load and an AMO older than it
