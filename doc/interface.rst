@@ -470,9 +470,8 @@ Ordering at the core side
    * - load and younger store to one byte
      - never the younger store's value
    * - two stores to one line in one cycle
-     - applied in lane order; the second merges into the entry the first
-       created when the merge rule of the mode allows it, and the order of
-       the two is kept either way
+     - applied in lane order; the second may merge into the entry the first
+       created, and the order of the two is kept either way
    * - flush and commit in one cycle
      - the commits apply to older entries first, then the flush
    * - load and an AMO older than it
