@@ -1438,7 +1438,8 @@ together.
        so the parking buffer never overflows (DR2).
      - hsb_snp: 2 slots, 4 line addresses
      - smtbmc with yices, k-induction at depth 6, full
-     - "parking buffer overflow", "a new snoop met a parked line"
+     - "parking buffer overflow", "a snoop met a parked line without a second
+       snoop to it"
    * - A locked line is never evicted, downgraded or supplied. A tag write
        keeps the tag of every locked way, the state of a locked line stays E
        or M and never falls, and a snoop that meets a locked line in M1 is

@@ -10,6 +10,7 @@ module hsb_snp_checker #(
     input logic                     m_snp_valid,
     input logic                     m_snp_ready,
     input logic [SNOOP_ID_BITS-1:0] m_snp_id,
+    input logic [             41:0] m_snp_line,
     input logic                     mshr_snp_obq_high,
 
     input logic                     m_srsp_valid,
@@ -30,6 +31,7 @@ module hsb_snp_checker #(
     input logic [              1:0] l1_snp_res_action,
     input logic                     l1_snp_res_replay,
     input logic [SNOOP_ID_BITS-1:0] l1_snp_res_id,
+    input logic [             41:0] l1_snp_res_line,
 
     input logic                   mshr_snp_ack_valid,
     input logic                   snp_mshr_ack_ready,
@@ -60,11 +62,43 @@ module hsb_snp_checker #(
   localparam logic [4:0] OWED_LIMIT = 5'd12;
   localparam logic [3:0] PENDING_LIMIT = 4'd8;
 
+  localparam int SNOOP_IDS = 1 << SNOOP_ID_BITS;
+
   logic accept;
   logic park_new;
+  logic met_parked;
 
-  assign accept   = m_snp_valid && m_snp_ready;
-  assign park_new = l1_snp_res_valid && !l1_snp_res_replay && l1_snp_res_action == `HSB_SACT_PARK;
+  assign accept     = m_snp_valid && m_snp_ready;
+  assign park_new   = l1_snp_res_valid && !l1_snp_res_replay && l1_snp_res_action == `HSB_SACT_PARK;
+  assign met_parked = l1_snp_res_valid && !l1_snp_res_replay && |slot_match;
+
+  // snoops accepted and not yet answered, as the L2 side sees them
+  logic        unanswered     [SNOOP_IDS];
+  logic [41:0] unanswered_line[SNOOP_IDS];
+  logic        snooped_twice;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int id = 0; id < SNOOP_IDS; id++) unanswered[id] <= 1'b0;
+    end else begin
+      if (m_srsp_valid && m_srsp_ready && m_srsp_opcode != `HSB_SRSP_COMP_ACK)
+        unanswered[m_srsp_id] <= 1'b0;
+      if (l1_snp_res_valid && !l1_snp_res_replay && result_error) unanswered[l1_snp_res_id] <= 1'b0;
+      if (accept) begin
+        unanswered[m_snp_id]      <= 1'b1;
+        unanswered_line[m_snp_id] <= m_snp_line;
+      end
+    end
+  end
+
+  // another unanswered snoop holds the line of this result
+  always_comb begin
+    snooped_twice = 1'b0;
+    for (int id = 0; id < SNOOP_IDS; id++)
+    if (unanswered[id] && SNOOP_ID_BITS'(id) != l1_snp_res_id &&
+          unanswered_line[id] == l1_snp_res_line)
+      snooped_twice = 1'b1;
+  end
 
   // acceptance rule
   assert property (@(posedge clk) disable iff (rst) accept ##1 accept ##1 accept |=> !accept)
@@ -81,9 +115,18 @@ module hsb_snp_checker #(
   assert property (@(posedge clk) disable iff (rst) park_new && !(|slot_match) |-> free_any)
   else $error("hsb_snp: parking buffer overflow");
 
-  assert property (@(posedge clk) disable iff (rst)
-      l1_snp_res_valid && !l1_snp_res_replay |-> !(|slot_match))
-  else $error("hsb_snp: a new snoop met a parked line");
+  // A second snoop to a line whose snoop is parked or replaying breaks the L2 side's rule of
+  // one snoop per line. It must be dropped without a response or a slot, and raise the error.
+  assert property (@(posedge clk) disable iff (rst) met_parked |-> result_error && !rsp_push)
+  else $error("hsb_snp: a snoop that met a parked line was not dropped");
+
+  assert property (@(posedge clk) disable iff (rst) met_parked |=> snp_err && slot_busy == $past(
+      slot_busy
+  ))
+  else $error("hsb_snp: a dropped snoop raised no error or took a slot");
+
+  assert property (@(posedge clk) disable iff (rst) met_parked |-> snooped_twice)
+  else $error("hsb_snp: a snoop met a parked line without a second snoop to it");
 
   assert property (@(posedge clk) disable iff (rst) snp_err |-> $past(
       l1_snp_res_valid && !l1_snp_res_replay
@@ -174,6 +217,7 @@ bind hsb_snp hsb_snp_checker #(
     .m_snp_valid       (m_snp_valid),
     .m_snp_ready       (m_snp_ready),
     .m_snp_id          (m_snp_id),
+    .m_snp_line        (m_snp_line),
     .mshr_snp_obq_high (mshr_snp_obq_high),
     .m_srsp_valid      (m_srsp_valid),
     .m_srsp_ready      (m_srsp_ready),
@@ -191,6 +235,7 @@ bind hsb_snp hsb_snp_checker #(
     .l1_snp_res_action (l1_snp_res_action),
     .l1_snp_res_replay (l1_snp_res_replay),
     .l1_snp_res_id     (l1_snp_res_id),
+    .l1_snp_res_line   (l1_snp_res_line),
     .mshr_snp_ack_valid(mshr_snp_ack_valid),
     .snp_mshr_ack_ready(snp_mshr_ack_ready),
     .s_notice_valid    (s_notice_valid),
