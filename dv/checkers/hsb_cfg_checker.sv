@@ -1,9 +1,10 @@
 `include "hsb_defs.vh"
 
 module hsb_cfg_checker #(
-    parameter SB_ENTRIES = 32,
-    parameter L1_WAYS    = 8,
-    parameter EPOCH_BITS = 2
+    parameter SB_ENTRIES      = 32,
+    parameter L1_WAYS         = 8,
+    parameter EPOCH_BITS      = 2,
+    parameter RANK_BITS_RESET = 10
 ) (
     input logic clk,
     input logic rst,
@@ -158,12 +159,15 @@ module hsb_cfg_checker #(
   assert property (@(posedge clk) disable iff (rst) !change_start |=> $stable(cfg_epoch))
   else $error("hsb_cfg: epoch moved outside a change");
 
-  // mask and modulus move only once the old epoch has drained
-  assert property (@(posedge clk) disable iff (rst) !$stable(
+  // Mask and modulus move only once the old epoch has drained. The first cycle after reset is
+  // left out, because after a one-cycle reset the past values are those from before the reset.
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && (!$stable(
       cfg_way_enable
   ) || !$stable(
       cfg_rank_bits
-  ) |-> $past(
+  )) |-> $past(
       busy && !sb_old_epoch
   ))
   else $error("hsb_cfg: way mask or modulus changed before the old epoch drained");
@@ -175,8 +179,20 @@ module hsb_cfg_checker #(
   ))
   else $error("hsb_cfg: way mask or modulus changed while old entries remain");
 
-  assert property (@(posedge clk) disable iff (rst) $rose(cfg_narrow) |-> $past(change_start))
+  // the block leaves reset in narrow mode
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $rose(
+      cfg_narrow
+  ) |-> $past(
+      change_start
+  ))
   else $error("hsb_cfg: narrow mode entered outside a change start");
+
+  assert property (@(posedge clk) disable iff (rst) $past(
+      rst
+  ) |-> cfg_narrow && cfg_way_enable == '1 && cfg_rank_bits == RANK_BITS_RESET)
+  else $error("hsb_cfg: narrow mode, way mask or modulus not at its reset value after reset");
 
   assert property (@(posedge clk) disable iff (rst) $fell(
       cfg_narrow
@@ -208,7 +224,9 @@ module hsb_cfg_checker #(
   else $error("hsb_cfg: walk not started in the cycle after the write");
 
   // done only once the old epoch has drained and the walk has finished
-  assert property (@(posedge clk) disable iff (rst) $rose(change_done_reg) |-> $past(
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      change_done_reg
+  ) |-> $past(
       drained_reg && (walked_reg || l1_walk_done) && !sb_old_epoch
   ))
   else $error("hsb_cfg: change done before the drain and the walk");
@@ -275,43 +293,44 @@ module hsb_cfg_checker #(
 endmodule
 
 bind hsb_cfg hsb_cfg_checker #(
-    .SB_ENTRIES(SB_ENTRIES),
-    .L1_WAYS   (L1_WAYS),
-    .EPOCH_BITS(EPOCH_BITS)
+    .SB_ENTRIES     (SB_ENTRIES),
+    .L1_WAYS        (L1_WAYS),
+    .EPOCH_BITS     (EPOCH_BITS),
+    .RANK_BITS_RESET(RANK_CAP_MAX)
 ) u_cfg_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .s_apb_psel     (s_apb_psel),
-    .s_apb_penable  (s_apb_penable),
-    .s_apb_pwrite   (s_apb_pwrite),
-    .s_apb_paddr    (s_apb_paddr),
-    .s_apb_pwdata   (s_apb_pwdata),
-    .s_apb_pready   (s_apb_pready),
-    .s_apb_prdata   (s_apb_prdata),
-    .s_apb_pslverr  (s_apb_pslverr),
-    .cfg_mode       (cfg_mode),
-    .cfg_narrow     (cfg_narrow),
-    .cfg_drain_timer(cfg_drain_timer),
-    .cfg_watermark  (cfg_watermark),
-    .cfg_way_enable (cfg_way_enable),
-    .cfg_fill_enable(cfg_fill_enable),
-    .cfg_rank_bits  (cfg_rank_bits),
-    .cfg_epoch      (cfg_epoch),
-    .cfg_seal_req   (cfg_seal_req),
-    .cfg_lock_hold  (cfg_lock_hold),
-    .cfg_walk_valid (cfg_walk_valid),
-    .cfg_walk_way   (cfg_walk_way),
-    .cfg_old_epoch  (cfg_old_epoch),
-    .sb_old_epoch   (sb_old_epoch),
-    .l1_walk_walked (l1_walk_walked),
-    .l1_walk_done   (l1_walk_done),
-    .busy           (busy),
-    .change_done_reg(change_done_reg),
-    .change_start   (change_start),
-    .rank_target_reg(rank_target_reg),
+    .clk              (clk),
+    .rst              (rst),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_prdata     (s_apb_prdata),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .cfg_mode         (cfg_mode),
+    .cfg_narrow       (cfg_narrow),
+    .cfg_drain_timer  (cfg_drain_timer),
+    .cfg_watermark    (cfg_watermark),
+    .cfg_way_enable   (cfg_way_enable),
+    .cfg_fill_enable  (cfg_fill_enable),
+    .cfg_rank_bits    (cfg_rank_bits),
+    .cfg_epoch        (cfg_epoch),
+    .cfg_seal_req     (cfg_seal_req),
+    .cfg_lock_hold    (cfg_lock_hold),
+    .cfg_walk_valid   (cfg_walk_valid),
+    .cfg_walk_way     (cfg_walk_way),
+    .cfg_old_epoch    (cfg_old_epoch),
+    .sb_old_epoch     (sb_old_epoch),
+    .l1_walk_walked   (l1_walk_walked),
+    .l1_walk_done     (l1_walk_done),
+    .busy             (busy),
+    .change_done_reg  (change_done_reg),
+    .change_start     (change_start),
+    .rank_target_reg  (rank_target_reg),
     .ways_dropped_many(ways_dropped_many),
-    .drained_reg    (drained_reg),
-    .walked_reg     (walked_reg),
-    .cap_written_reg(cap_written_reg),
-    .change_target  ({way_enable_reg, rank_cap_reg, rank_target_reg, walk_way_reg})
+    .drained_reg      (drained_reg),
+    .walked_reg       (walked_reg),
+    .cap_written_reg  (cap_written_reg),
+    .change_target    ({way_enable_reg, rank_cap_reg, rank_target_reg, walk_way_reg})
 );
