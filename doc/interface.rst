@@ -719,9 +719,12 @@ is doing. It holds ``m_snp_ready`` low:
   may pass a queued snoop line.
 
 Otherwise ``m_snp_ready`` is high. It never depends on an input port in the
-same cycle. With the outbound channels ready and snoops that owe no data,
-three snoops are accepted in every four cycles, or one in every four while a
-write-back is in flight (from the choice of its victim to its last data beat).
+same cycle. With the outbound channels ready, no fill in the maintenance
+pipeline and a snoop offered in every cycle, three snoops are accepted in
+every six cycles, or one in every four while a write-back is in flight (from
+the choice of its victim to its last data beat). The rate is the same whether
+the snoops owe data or not, because each counts as owing data until its
+outcome is known.
 After an unlock that releases every slot of the parking buffer, each parked
 snoop owing data, a new snoop waits at the port for at most 62 cycles in the
 large build and 30 in the small one with the outbound channels ready (29 and

@@ -1163,6 +1163,24 @@ pass it. With a write-back in flight (line cost 4) the same snoops are
 accepted at cycles 0, 4, 8 and so on, one every 4 cycles, each with a bound
 of 10.
 
+Acceptance rate
+~~~~~~~~~~~~~~~
+
+With the outbound channels ready, no fill holding M0 and a snoop offered in
+every cycle, the rule accepts three snoops in every six cycles, whether they
+owe data or not. Without a write-back in flight the three are charged with
+bounds of 8, 10 and 12, as in the worked case. The third leaves no room for a
+line that could pass it, so the next snoop waits until all three have their
+results. A snoop accepted in cycle t has its result in t+3 and is off
+``pending_reg`` in t+4, so after acceptances in t, t+1 and t+2 the next one
+comes in t+6. A result without data gives back its whole charge, and three
+dirty lines leave as six beats in those six cycles, so ``H`` is 6 again when
+the next group starts and the pattern repeats in both cases. While a
+write-back is in flight a second charge would bring ``H + c`` to 14, so each
+snoop waits for the result of the one before it and one is accepted in every
+four cycles, again whatever its outcome. A fill that holds M0 delays the
+results and lowers both rates.
+
 Outbound queue depth
 ~~~~~~~~~~~~~~~~~~~~
 
