@@ -727,8 +727,9 @@ the snoops owe data or not, because each counts as owing data until its
 outcome is known.
 After an unlock that releases every slot of the parking buffer, each parked
 snoop owing data, a new snoop waits at the port for at most 62 cycles in the
-large build and 30 in the small one with the outbound channels ready (29 and
-15 when no write-back is in flight).
+large build and 30 in the small one with the outbound channels ready and no
+fill in the maintenance pipeline (33 and 17 when no write-back is in
+flight).
 
 Snoop responses and completion acknowledgements (block to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1087,13 +1087,45 @@ Replays after an unlock
 ``m_snp_ready`` is low while any parked snoop waits to replay, so replays of
 the parking buffer always go ahead of new snoops and the buffer empties under
 any snoop traffic. With the outbound channels ready, every cycle is counted.
-Replays are limited only by room, so with the channels ready they go one
-every two cycles, or one every four when a write-back line follows every
-snoop line. A new snoop then waits until ``H + c`` is 12 or less again. Worked
-from the arithmetic of the rule, with one beat a cycle, the horizon at its
-largest when the unlock comes and every parked snoop owing data, a snoop that
-reaches the port in the unlock cycle waits 62 cycles in the large build and
-30 in the small when a write-back is in flight, and 29 and 15 when none is.
+A replay is charged like a new snoop and has its result two cycles after its
+charge, a cycle sooner than a snoop accepted at the port. Over a long run the
+replays go at the rate of the data channel, one every two cycles, or one
+every four when a write-back line follows every snoop line.
+
+The longest wait of a new snoop follows from the arithmetic of the rule.
+Take an unlock in cycle U that releases every slot, each parked snoop owing
+data, with one beat a cycle, no fill holding M0 and no write-back in flight:
+
+* The first replay waits for the input queue to empty and for the pass check
+  of the snoops accepted before it. New snoops can still be accepted in U,
+  because the slots become ready in U+1. When three are accepted in U-2 to
+  U, the last with a bound of 12, they have their results by U+3, so the
+  first replay is charged in U+4.
+* Up to three replays are charged back to back, the third with a bound of
+  12, and the pass check then holds the next one until all three have their
+  results. A group of three thus starts every five cycles, which is six beats
+  in five cycles against one beat a cycle that leaves. The owed beats and
+  ``resolved_horizon_reg`` grow, and once ``resolved_horizon_reg`` stays
+  above 6 the second replay of a group has a bound above 10, so only two
+  replays go in every four cycles.
+* After the last replay, a new snoop is accepted in the next cycle if that
+  replay was charged with a bound of 10 or less. Otherwise the pass check
+  holds it two cycles more, until the replays still without a result have
+  one.
+
+The wait is longest when those three snoops owe data, because their six
+beats lead the data channel. The 16 replays of the large build are then
+charged in U+4 to U+6, U+9 to U+11, and in pairs every four cycles from
+U+14 to U+31. The last is the second of a pair, charged with a bound of 11,
+so a snoop that reaches the port in U+1 is accepted in U+34, after waiting
+33 cycles. The eight replays of the small build go in U+4 to U+6, U+9 to
+U+11, U+14 and U+15, and the snoop waits 17 cycles. When the snoops before
+the unlock owe no data and the last of them is accepted in U-1, the large
+build charges its replays in three groups of three from U+3, three pairs,
+and the last alone in U+30 with a bound of 10, so a snoop that reaches the
+port in U waits 31 cycles (15 in the small build). With a write-back in
+flight the interface specification gives 62 cycles in the large build and
+30 in the small.
 
 Worked case
 ~~~~~~~~~~~
