@@ -129,8 +129,13 @@ std::map<std::string, std::string> read_known(const std::string& path) {
 
 // A tagged entry covers one kind of failure only. A change-time failure is the stress
 // tests' final check of the worst change, which runs only when nothing failed before it.
+// A reason with a quoted text covers only a first failure that contains the text.
 bool known_covers(const std::string& reason, const std::string& detail, bool answer_only) {
   if (reason.rfind(kAnswerOnlyTag, 0) == 0) return answer_only;
+  size_t open = reason.find('"');
+  size_t close = open == std::string::npos ? open : reason.find('"', open + 1);
+  if (close != std::string::npos)
+    return !answer_only && detail.find(reason.substr(open + 1, close - open - 1)) != std::string::npos;
   if (reason.rfind(kChangeTimeTag, 0) == 0) {
     size_t colon = detail.find(": ");
     return !answer_only && detail.rfind("cycle ", 0) == 0 && colon != std::string::npos &&
