@@ -426,10 +426,13 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   whole block has not been run with the speed script since. Its timing is
   before placement and without wire load, and only the units laid out in
   the Place and route table have timing after routing.
-- The hsb_sb netlist took 22 minutes to convert, close to the
-  half-hour mark past which its submodules would have to be substituted
-  instead. Verilator simulates two states, so only `make netlist-reset`
-  checks unknown values.
+- The hsb_sb netlist took 14.5 minutes to convert (22 minutes in an earlier
+  run on a busier machine), within the half-hour mark past which its
+  submodules would have to be substituted instead. The whole netlist runs no
+  top-level test, because Verilator did not finish converting it in 75
+  minutes, so the top-level test is met one unit at a time. Verilator
+  simulates two states, so only `make netlist-reset` checks unknown values,
+  and only from reset with idle ports.
 - The proofs of `make formal` run at small sizes only. The hsb_grp proofs
   are bounded at depth 16, because neither abc pdr nor k-induction closed
   them within the 600 s limit. The hsb_mshr proof of one transaction per
@@ -441,13 +444,32 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
 - The snoop acceptance rule is argued in the microarchitecture chapter and
   checked by the answer checker and the proof of its owed counters; its
   bound for a line that a write-back buffer supplies, which can pass the
-  line of the snoop just ahead of it, is argued and not proved. The longest
-  wait of a new snoop at the port after an unlock (62 cycles large, 30
-  small) comes from the rule's arithmetic; `park_full_unlock` measured 33
-  and 14. An assertion that the owed responses stay within the response
-  horizon plus two fired on an earlier version of the rule and was removed
-  without its cause being found; the answer checker saw no late snoop in
-  that run.
+  line of the snoop just ahead of it, is argued and not proved. An assertion
+  that the owed responses stay within the response horizon plus two fired
+  on an earlier version of the rule and was removed without its cause being
+  found; the answer checker saw no late snoop in that run.
+- The interface specification gave two figures of the acceptance rule that
+  the rule does not meet, and the tests written from it stay in as known
+  failures. `l2_snoop_accept_rate` checks three snoops accepted in every
+  four cycles and measures three in six (1,500 in 3,000 cycles, both
+  builds), because every snoop counts as owing data until its outcome is
+  known. `l2_unlock_wait` checks a wait at the port of at most 29 cycles
+  after a full parking buffer unlocks with no write-back in flight and
+  measures 31 on the large build (15, the small build's figure, on the small
+  one), because replays leave at the data channel's two in four cycles once
+  ten beats are owed. The specification now gives three in six and 33 and
+  17 cycles, derived from a cycle model of the rule that reproduces the
+  measured registers and was searched over every pattern of snoops in the
+  nine cycles before the unlock; the model is not a proof and is not part of
+  the project. The same model reaches 57 and 33 cycles with a write-back in
+  flight, where the specification gives 62 and 30, so the small build's
+  figure may be low; no test measures an unlock with a write-back in flight
+  (`park_full_unlock` measured 33 and 14 without one).
+- While a write-back is in flight the rule accepts one snoop in four cycles,
+  and the way walk keeps write-backs in flight through a change, so the
+  block takes snoops more slowly during a walk. The rule is the same with
+  and without a change, and every accepted snoop is answered within the
+  limit, but the L2 side sees the lower rate while a way is disabled.
 - A data grant onto a dirty or locked line is shown unreachable (proof of
   one transaction per line, assertion on every top-level test), so its path
   in hsb_l1 is kept as a protocol-error path, proved by the `l1_keep` proof.
@@ -543,6 +565,25 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   hsb_sb were made on the RTL before the snoop acceptance rule and the L1
   error path. Those changes left the four units alone, but the whole-block
   netlist of the reset check has not been simulated again.
+- Checks that are missing or weaker than they could be: no checker
+  assertion flags the L2 protocol errors of `m_rdat` (tests read STATUS
+  bit 3 instead); no test in CI tries the parameter sets that the RTL
+  refuses to elaborate; `grant_s_ordered` records the block as owner of the
+  lines it grants in S, so the case where the home node really records S is
+  not simulated; the history registers of the hsb_fwd checker have no reset,
+  so for a few cycles after a one-cycle reset stale history could excuse a
+  wrong load response; the hsb_snp checker's check of a second snoop to a
+  parked line would fire falsely if the L2 side reused the parked snoop's
+  id.
+- The block takes AMO sizes 0 and 1 as 64 bits. The core must not send
+  them, and nothing checks that it does not.
+- Rules of the interface specification still without a test: STATUS busy
+  in the cycle after a change's write, counter wrap, CNT_PARK against the
+  parked snoops, a way that a change enables being used, loads that hit
+  lines the walk has not reached, a response before a notice or a replay
+  for it, WATERMARK written below the occupancy, the order of write-back
+  and snoop data on the outbound channel (proved only at unit level), and a
+  data grant onto a line held in S or E raising no notice.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
   is repeated between the top-level test files.
 - The TSO checker leaves out of the coherence order a store that became
