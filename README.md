@@ -550,10 +550,8 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   chapter (among them a snoop that takes a write-back buffer before the
   victim's data is in it) have no test.
 - Not covered by any test: a repartition of the snoop filter within the
-  firmware procedure, the notices of the way walk line by line, the effect
-  of DRAIN_TIMER and WATERMARK values other than their reset values at the
-  top level (the hsb_sb testbench runs other values), the data-queue
-  threshold of the snoop acceptance rule, and a check that a load
+  firmware procedure, the notices of the way walk line by line, the
+  data-queue threshold of the snoop acceptance rule, and a check that a load
   replayed for a notice was in flight at the notice. Functional coverage is
   the cover points and the counters of each log.
 - Of the protocol models' counterexample cases, P4, M1 to M4, M8, M11 and M12
