@@ -2650,13 +2650,10 @@ Not covered
 * A repartition of the snoop filter within the firmware procedure.
 * The notices of the way walk line by line, and the invalid lines after a
   reset during a change other than through the reset values.
-* DRAIN_TIMER and WATERMARK values other than their reset values under
-  traffic at the top level. Their registers are tested there, and their
-  effect on sealing only in ``tb_sb``, which runs drain timers of 19 to 1,000
-  cycles and a watermark of the whole SB against its model.
 * A read of CONTROL, which the register table does not define.
 * The snoop acceptance rule's data-queue threshold, which is not visible at
-  the ports.
+  the ports, and a new snoop's wait after an unlock with a write-back in
+  flight.
 * A check that a load replayed with reason 7 after a notice was in flight at
   the notice. Only the end result, TSO order of the retired loads, is checked.
 * The RTL points listed as not reached under Coverage.
