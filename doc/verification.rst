@@ -2650,7 +2650,7 @@ Not covered
 * A repartition of the snoop filter within the firmware procedure.
 * The notices of the way walk line by line, and the invalid lines after a
   reset during a change other than through the reset values.
-* A read of CONTROL, which the register table does not define.
+* A read of CONTROL, which the register table gives as 0.
 * The snoop acceptance rule's data-queue threshold, which is not visible at
   the ports, and a new snoop's wait after an unlock with a write-back in
   flight.
