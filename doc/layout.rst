@@ -396,6 +396,18 @@ builds.
      - 0
      - 17 min
      - 4.4 GB
+   * - ``l1_tags``
+     - 22,754
+     - 7,662.9
+     - 44.4 %
+     - 464.5
+     - 106.1
+     - 1,180.0
+     - 52.0
+     - 0
+     - 0
+     - 57 min
+     - 10.3 GB
 
 These runs pass, each on the RTL of its module as it is now. The first
 ``snp`` run, before the snoop acceptance rule, gave 9,912 cells and 822.4 ps
@@ -413,7 +425,8 @@ with 2,483 hold buffers inserted in clock tree synthesis. The first
 ``l1_tags`` run stopped in the same way after 3,360 hold buffers: its input
 ports feed the write data of 15 tag macros and the lookup registers, whose
 clock arrives 230 to 360 ps after the source, and 1,058 endpoints missed hold
-by up to 309 ps.
+by up to 309 ps. Its second run, with the cap raised, passes with 6,001 hold
+buffers, which take the run from about 15,000 cells to 22,754.
 
 The other runs of the table above have not finished, so ``make pnr`` has not
 passed for the block.

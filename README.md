@@ -335,6 +335,7 @@ of the chapter's list has not been run yet.
 | hsb_snp, large build | 10,681 | 1,345.4 | 43.4 % | 600.7 / 1,200.1 | 21.1 / 19.5 | 0 | 0 |
 | hsb_sq, `SQ_ENTRIES=16` | 30,521 | 3,603.4 | 43.2 % | 531.0 / 1,218.9 | 79.6 / 36.7 | 0 | 0 |
 | hsb_sb_line, large build | 8,814 | 887.2 | 58.4 % | 1,219.3 / 1,648.6 | 12.3 / 25.4 | 0 | 0 |
+| hsb_l1_tags, large build | 22,754 | 7,662.9 | 44.4 % | 464.5 / 1,180.0 | 106.1 / 52.0 | 0 | 0 |
 
 The hsb_sq run took 120 minutes and 9.9 GB. The hsb_sb_line run passes with
 2,483 hold buffers, where its first run stopped at the flow's default cap. The
