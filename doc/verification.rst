@@ -2261,12 +2261,18 @@ takes about a quarter of an hour.
      - peak memory
    * - ``make synth SYN_BUILD=small``
      - present
-     - 426,263
+     - 426,374
      - no negative slack (431.8 ps setup at WC, 27.3 ps hold at BC)
-     - 13 min 13 s
-     - 2.1 GB
+     - 9 min (sum of the flow's step times)
+     - 1.4 GB
    * - ``make netlist-reset``
      - present
+     - 426,374
+     - pass
+     - 1 min 52 s (60 s Icarus compile, 52 s simulation)
+     - not measured
+   * - ``make netlist-reset``
+     - before the grant-state error of hsb_mshr
      - 426,263
      - pass
      - 1 min 34 s (48 s Icarus compile, 46 s simulation)
@@ -2278,8 +2284,8 @@ takes about a quarter of an hour.
      - 8 min 49 s
      - 4.8 GB (Icarus compile)
 
-The whole netlist of the present RTL is 27,007 cells smaller than the earlier
-one. Over the same changes the standalone hsb_mshr netlist lost 26,025 cells
+The whole netlist of the present RTL is 26,896 cells smaller than the one
+before the overlapped way walk. Over the same changes the standalone hsb_mshr netlist lost 26,025 cells
 with its outbound queue of six lines instead of twelve. Icarus reports that
 it does not support three ``ifnone`` paths of zero delay in the specify block
 of a sequential cell view and skips them, which changes no logic value.

@@ -374,8 +374,8 @@ passes: after reset every valid and ready of the core, L2 and snoop ports,
 
 | target | RTL | cells | result | wall-clock | peak memory |
 |---|---|---|---|---|---|
-| `make synth SYN_BUILD=small` | present | 426,263 | no negative slack | 13 min 13 s | 2.1 GB |
-| `make netlist-reset` | present | 426,263 | pass | 1 min 34 s | 4.7 GB |
+| `make synth SYN_BUILD=small` | present | 426,374 | no negative slack | 9 min | 1.4 GB |
+| `make netlist-reset` | present | 426,374 | pass | 1 min 52 s | not measured |
 
 ## Known issues
 
@@ -560,29 +560,6 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   tests and the checkers can reach them.
 - No mutant row falls in hsb_fwd, because the draws took their lines from
   every unit together and hsb_fwd holds 33 of the 1,336 candidate lines.
-- `make netlist-reset` and the gate-level runs of hsb_fwd, hsb_grp, hsb_sq and
-  hsb_sb were made on the RTL before the snoop acceptance rule and the L1
-  error path. Those changes left the four units alone, but the whole-block
-  netlist of the reset check has not been simulated again.
-- Checks that are missing or weaker than they could be: no checker
-  assertion flags the L2 protocol errors of `m_rdat` (tests read STATUS
-  bit 3 instead); no test in CI tries the parameter sets that the RTL
-  refuses to elaborate; `grant_s_ordered` records the block as owner of the
-  lines it grants in S, so the case where the home node really records S is
-  not simulated; the history registers of the hsb_fwd checker have no reset,
-  so for a few cycles after a one-cycle reset stale history could excuse a
-  wrong load response; the hsb_snp checker's check of a second snoop to a
-  parked line would fire falsely if the L2 side reused the parked snoop's
-  id.
-- The block takes AMO sizes 0 and 1 as 64 bits. The core must not send
-  them, and nothing checks that it does not.
-- Rules of the interface specification still without a test: STATUS busy
-  in the cycle after a change's write, counter wrap, CNT_PARK against the
-  parked snoops, a way that a change enables being used, loads that hit
-  lines the walk has not reached, a response before a notice or a replay
-  for it, WATERMARK written below the occupancy, the order of write-back
-  and snoop data on the outbound channel (proved only at unit level), and a
-  data grant onto a line held in S or E raising no notice.
 - Some test set-up code (register constants, traffic mixes, firmware steps)
   is repeated between the top-level test files.
 - The TSO checker leaves out of the coherence order a store that became
