@@ -410,18 +410,17 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   second probe of the next group's lines) did not shorten it.
 - Layout: the runs in the Place and route table pass. The other submodule
   runs of hsb_sb, hsb_l1 and hsb_mshr, the run of hsb_grp at 16 SB entries
-  and the runs of hsb_mshr and hsb_mshr_obq at their new queue depth have
-  not finished (the layout chapter lists them with their sizes, about 390,000
-  cells in all, more than ten hours of runs on this machine), and hsb_snp
-  has not been laid out again since its RTL changed. The first run of
-  hsb_sb_line stopped in clock tree synthesis: its 512 data inputs go
-  through a byte multiplexer straight to flops and missed hold by up to
-  50 ps against the 50 ps minimum input delay, and the repair reached the
-  flow's limit of inserted buffers after 1,269 of them. `syn/config.mk` now
-  lets hold repair of that run insert buffers past the flow's limit, and no
-  result of a run with it is recorded yet. The pin
-  counts of several submodules (up to 20,174 for hsb_sb_forward) give dies
-  at 1 to 8 percent utilization whose run time is not known.
+  and the runs of hsb_mshr and hsb_mshr_obq at their present queue depth
+  have not finished (the layout chapter lists them with their sizes, about
+  350,000 cells in all, more than ten hours of runs on this machine), so
+  `make pnr` has not passed for the block and no release is made. The port
+  delays refer to the clock at its source, so every input path needs hold
+  buffers for about the latency of the clock tree (up to 360 ps in
+  `l1_tags`), and hold repair may insert up to one buffer per cell of the
+  run; `l1_tags` took 6,001 and grew by half. The larger dies of the runs
+  with many pins (1 to 8 percent utilization, up to 20,174 pins for
+  hsb_sb_forward) have longer trees, so their runs may need more buffers
+  than that cap allows, and their run times are not known.
 - `make synth` maps the block with ABC's area script, because the speed
   script had not mapped the SB after half an hour before its split, and the
   whole block has not been run with the speed script since. Its timing is
