@@ -337,10 +337,12 @@ reason, and the runner ends with the line ``N passed, N failed``. A test
 named in ``dv/tests/cases/known_failures.txt``, with a reason on its line, is
 reported as known and not counted. A line may name a build after the test
 (``large`` or ``small``) and then holds only for that build. A reason that
-starts with ``change-time:`` covers only the stress tests' final check of
-the worst change, which runs after every other check of the test, and one
-that starts with ``snoop-answer:`` only a late snoop answer in a test that
-passed otherwise. Any other failure of a listed test fails.
+starts with ``change-time:`` covers only a change that took longer than the
+2,000-cycle limit, which the reconfiguration and stress tests report only
+after every other check of the test has passed. One that starts with
+``snoop-answer:`` covers only a late snoop answer in a test that passed
+otherwise, and one that holds a quoted text covers only a first failure
+that contains that text. Any other failure of a listed test fails.
 
 .. list-table::
    :header-rows: 1

@@ -172,6 +172,15 @@ void Harness::fail(const std::string& text) {
   reason = out.str();
 }
 
+// a failure that stands only if every other check passes, so that a known miss of a
+// limit hides no other failure
+void Harness::fail_last(const std::string& text) {
+  if (!last_reason.empty()) return;
+  std::ostringstream out;
+  out << "cycle " << cycle << ": " << text;
+  last_reason = out.str();
+}
+
 int Harness::boot_cap() const {
   return config.rank_cap >= 0 ? config.rank_cap : std::min(kMaxRankLog2, log2_of(static_cast<uint64_t>(home.config.filter_sets)));
 }
@@ -490,6 +499,10 @@ bool Harness::run() {
   }
   if (!failed) checker.final_check(home);
   if (!failed && config.finish) config.finish(*this);
+  if (!failed && !last_reason.empty()) {
+    failed = true;
+    reason = last_reason;
+  }
   if (assertion_cycle && std::getenv("HSB_CONTINUE")) {
     std::string later = failed ? "; then " + reason : "; end-to-end checks passed";
     failed = false;

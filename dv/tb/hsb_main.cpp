@@ -127,20 +127,20 @@ std::map<std::string, std::string> read_known(const std::string& path) {
   return known;
 }
 
-// A tagged entry covers one kind of failure only. A change-time failure is the stress
-// tests' final check of the worst change, which runs only when nothing failed before it.
+// A tagged entry covers one kind of failure only. A change-time failure is a change that
+// took longer than the limit, which a test reports only when every other check passed.
 // A reason with a quoted text covers only a first failure that contains the text.
 bool known_covers(const std::string& reason, const std::string& detail, bool answer_only) {
   if (reason.rfind(kAnswerOnlyTag, 0) == 0) return answer_only;
+  if (answer_only) return false;
+  size_t colon = detail.find(": ");
+  size_t end = detail.find("; ");
+  std::string first = colon == std::string::npos ? detail : detail.substr(colon + 2, end == std::string::npos ? end : end - colon - 2);
   size_t open = reason.find('"');
   size_t close = open == std::string::npos ? open : reason.find('"', open + 1);
-  if (close != std::string::npos)
-    return !answer_only && detail.find(reason.substr(open + 1, close - open - 1)) != std::string::npos;
-  if (reason.rfind(kChangeTimeTag, 0) == 0) {
-    size_t colon = detail.find(": ");
-    return !answer_only && detail.rfind("cycle ", 0) == 0 && colon != std::string::npos &&
-           detail.compare(colon + 2, 13, "worst change ") == 0;
-  }
+  if (close != std::string::npos) return first.find(reason.substr(open + 1, close - open - 1)) != std::string::npos;
+  if (reason.rfind(kChangeTimeTag, 0) == 0)
+    return detail.rfind("cycle ", 0) == 0 && first.find(" from the write to done") != std::string::npos;
   return true;
 }
 

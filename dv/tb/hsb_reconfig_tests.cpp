@@ -274,8 +274,8 @@ void change(std::shared_ptr<Plan> plan, uint32_t mask, uint32_t addr, std::array
         (*seen)[c] = true;
         uint64_t elapsed = time.done - time.written;
         if (plan->enforce_limit && elapsed > kChangeLimit)
-          hp->fail(core_name(c) + time.kind + " took " + hp->change_breakdown(c, time.written, time.done) +
-                   " from the write to done");
+          hp->fail_last(core_name(c) + time.kind + " took " + hp->change_breakdown(c, time.written, time.done) +
+                        " from the write to done");
         Firmware& fw = hp->firmware[c];
         fw.read(kEpoch, static_cast<uint32_t>(block.epoch), kAll);
         fw.read(kWayEnable, block.ways, kAll);

@@ -625,6 +625,7 @@ class Harness {
   bool collecting = false;
   bool stop_stimulus = false;
   std::string reason;
+  std::string last_reason;
   std::string figure;
   std::vector<std::string> notes;
   std::array<bool, kCores> in_reset{};
@@ -641,6 +642,7 @@ class Harness {
   explicit Harness(const TestConfig& config);
   ~Harness();
   void fail(const std::string& text);
+  void fail_last(const std::string& text);
   void progress() { last_progress = cycle; }
   void note(const std::string& text) { notes.push_back(text); }
   bool run();
