@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <chrono>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <fstream>
 #include <iostream>
@@ -119,6 +120,8 @@ int main(int argc, char** argv) {
   std::string log_dir = ".";
   std::string known_path;
   bool list = false;
+  bool seed_given = false;
+  uint64_t seed = 0;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg == "--jobs" && i + 1 < argc) jobs = std::max(1, std::atoi(argv[++i]));
@@ -126,6 +129,10 @@ int main(int argc, char** argv) {
     else if (arg == "--known" && i + 1 < argc) known_path = argv[++i];
     else if (arg == "--timeout" && i + 1 < argc) timeout = std::atoi(argv[++i]);
     else if (arg == "--list") list = true;
+    else if (arg == "--seed" && i + 1 < argc) {
+      seed = std::strtoull(argv[++i], nullptr, 0);
+      seed_given = true;
+    }
     else if (arg.rfind("+", 0) == 0) continue;
     else names.push_back(arg);
   }
@@ -138,6 +145,18 @@ int main(int argc, char** argv) {
   std::vector<TestCase> tests;
   for (TestCase& test : every)
     if (names.empty() || std::find(names.begin(), names.end(), test.name) != names.end()) tests.push_back(test);
+
+  // a given seed replaces the test's own, and the test keeps its other settings
+  if (seed_given)
+    for (TestCase& test : tests) {
+      std::function<TestConfig()> make = test.make;
+      test.seed = seed;
+      test.make = [make, seed] {
+        TestConfig config = make();
+        config.seed = seed;
+        return config;
+      };
+    }
   if (list) {
     for (TestCase& test : tests) std::cout << test.name << " " << test.seed << "\n";
     return 0;
