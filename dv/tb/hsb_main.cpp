@@ -113,6 +113,8 @@ std::map<std::string, std::string> read_known(const std::string& path) {
 
 }  // namespace
 
+std::vector<TestCase> seed_tests(const std::vector<TestCase>& every);
+
 int main(int argc, char** argv) {
   std::vector<std::string> names;
   int jobs = 1;
@@ -142,6 +144,7 @@ int main(int argc, char** argv) {
 
   std::vector<TestCase> every = all_tests();
   for (TestCase& test : path_tests()) every.push_back(test);
+  for (TestCase& test : seed_tests(every)) every.push_back(test);
   std::vector<TestCase> tests;
   for (TestCase& test : every)
     if (names.empty() || std::find(names.begin(), names.end(), test.name) != names.end()) tests.push_back(test);

@@ -1,0 +1,28 @@
+#include <algorithm>
+#include <stdexcept>
+
+#include "hsb_tb.h"
+
+// failing seeds of the random tests, each kept as its base test on that seed
+std::vector<TestCase> seed_tests(const std::vector<TestCase>& every) {
+  const std::vector<std::pair<std::string, uint64_t>> runs = {
+      {"stress_reset_2", 1016},
+  };
+  std::vector<TestCase> tests;
+  for (const auto& run : runs) {
+    auto base = std::find_if(every.begin(), every.end(), [&run](const TestCase& test) { return test.name == run.first; });
+    if (base == every.end()) throw std::runtime_error("seed case names no test: " + run.first);
+    std::string name = run.first + "_seed_" + std::to_string(run.second);
+    uint64_t seed = run.second;
+    std::function<TestConfig()> make = base->make;
+    tests.push_back({name, seed,
+                     [make, name, seed] {
+                       TestConfig config = make();
+                       config.name = name;
+                       config.seed = seed;
+                       return config;
+                     },
+                     base->large_only});
+  }
+  return tests;
+}
