@@ -7,6 +7,11 @@
 std::vector<TestCase> seed_tests(const std::vector<TestCase>& every) {
   const std::vector<std::pair<std::string, uint64_t>> runs = {
       {"stress_reset_2", 1016},
+      {"stress_reset_1", 1028},
+      {"stress_reset_2", 1010},
+      {"stress_reconfig_1", 1011},
+      {"stress_reset_3", 1026},
+      {"reconfig_time_1", 1001},
   };
   std::vector<TestCase> tests;
   for (const auto& run : runs) {
