@@ -12,6 +12,7 @@ std::vector<TestCase> seed_tests(const std::vector<TestCase>& every) {
       {"stress_reconfig_1", 1011},
       {"stress_reset_3", 1026},
       {"reconfig_time_1", 1001},
+      {"reset_in_change", 1003},
   };
   std::vector<TestCase> tests;
   for (const auto& run : runs) {
