@@ -56,6 +56,8 @@ Harness
      - grants that name no open request while the block holds its lines
    * - ``dv/tb/hsb_mutant_tests.cpp``
      - tests written for mutant rows that no other test caught
+   * - ``dv/tb/hsb_seed_tests.cpp``
+     - random tests kept on a failing seed found by the seed sweep
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
@@ -1048,6 +1050,79 @@ nearly all of it in the drain of the old-epoch groups, and are listed in ``dv/te
 drains grew when snoop acceptance began to count the responses and data beats
 that the block owes, and the cause within the drain has not been found.
 ``stress_reconfig_3`` is not held to the limit.
+
+Seed sweep
+~~~~~~~~~~
+
+The runner option ``--seed N`` runs the named tests on seed N in place of
+their own and leaves every other setting of the tests as it is. The random
+tests were run this way on both builds, one test and seed per run and two runs
+at a time, as ``hsb_tb <test> --seed N +verilator+rand+reset+2`` in the
+binaries that ``make test`` builds. ``random_mixed_1``, ``random_no_amo``,
+``random_stall_heavy``, ``mode_0_random`` to ``mode_2_random``,
+``mode_changes``, ``stress_reconfig_1``, ``stress_reconfig_3`` and
+``stress_reset_1`` to ``_3`` ran on seeds 1001 to 1031 (``random_mixed_2``,
+``_3`` and ``stress_reconfig_2`` differ from ``random_mixed_1`` and
+``stress_reconfig_1`` only in their seed). The other tests whose traffic is
+drawn from the seed ran on seeds 1001 to 1005, and to 1006 on the small build
+and in ``reconfig_time_1`` and ``_2``: the reconfiguration tests without
+``reconfig_time_3``, the snoop stall tests, ``reset_all``, ``reset_one``,
+``narrow_mode``, ``dr6_firmware_cap``, ``dr9_snoop_rate``, ``filter_set_cap``,
+``amo_ops`` and ``dr12_amo_commit``. No run showed a TSO or final-memory
+mismatch, a checker or assertion failure, a hang, an error at the home node or
+a late snoop answer. Every failure but two was a change over the 2,000-cycle
+limit in a run within the write-back budget, at least nine tenths of it drain.
+The limit was also missed on the small build and by ``stress_reset_1``,
+``stress_reset_2`` and ``reconfig_time_1``, which meet it on their own seeds.
+The other two failures are cover points that the stimulus of a seed did not
+reach on the small build: the way enable of ``stress_reset_2`` on seed 1016,
+which a reset abandoned, and a load in the first cycle after reset in
+``reset_in_change`` on seed 1003. Seven failing seeds are kept as tests of
+their own in ``dv/tb/hsb_seed_tests.cpp`` and are listed in
+``dv/tests/cases/known_failures.txt``. ``stress_reset_1_seed_1028``,
+``stress_reset_2_seed_1010`` and ``reconfig_time_1_seed_1001`` fail on the
+large build only, and ``stress_reset_2_seed_1016``,
+``stress_reconfig_1_seed_1011``, ``stress_reset_3_seed_1026`` and
+``reset_in_change_seed_1003`` on the small build only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure over the sweep
+     - large
+     - small
+   * - runs
+     - 529
+     - 558
+   * - runs of ``stress_reconfig_1`` and ``stress_reset_1`` to ``_3`` over
+       the change limit
+     - 47 of 124
+     - 2 of 124
+   * - worst change in those tests, cycles
+     - 3,048 (``stress_reset_1``, seed 1028)
+     - 2,180 (``stress_reconfig_1``, seed 1011)
+   * - worst change in ``stress_reconfig_3``, cycles
+     - 3,110
+     - 2,390
+   * - runs of ``reconfig_time_1``, ``_2`` and ``dr18_dr19_change_time_1``,
+       ``_2`` over the change limit
+     - 2 of 22
+     - 0 of 24
+   * - worst change in those tests, cycles
+     - 2,380 (``reconfig_time_1``, seed 1001)
+     - 1,408
+   * - worst change in any other test, cycles
+     - 3,142 (``dr16_back_to_back``)
+     - 1,512 (``dr16_back_to_back``)
+   * - largest snoop answer time, cycles, outbound channels ready or not
+     - 12
+     - 12
+   * - the same, among snoops whose outbound channels stayed ready
+     - 12
+     - 12
+   * - snoops measured of those accepted
+     - 10,685,928 of 10,836,164
+     - 10,261,270 of 10,395,473
 
 Formal
 ------
