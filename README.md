@@ -382,25 +382,32 @@ passes: after reset every valid and ready of the core, L2 and snoop ports,
 Each line gives the issue and its reason. Known test failures are also
 listed, one per line, in `dv/tests/cases/known_failures.txt`.
 
-- The 2,000-cycle change limit is missed on the large build by
-  `stress_reconfig_1` (2,414 cycles), `stress_reconfig_2` (2,820) and
-  `stress_reset_3` (2,266), which are known failures for their change time.
-  Every other check of these tests passes, the small build meets the limit
-  in them (1,488, 1,190 and 1,164 cycles), and so do `reconfig_time_1` to
-  `_3` and `dr18_dr19_change_time_1` and `_2` on both builds. The three tests
-  met it (1,878, 1,472 and 1,620) before the snoop acceptance rule began to
-  count the responses and data beats owed, and the extra time is all drain.
-  Measurements on the three tests showed that the write-back hold of the
-  rule never held a ready write-back and that replays going first cost only
-  100 to 240 waiting cycles a block. The rule waits for every charged snoop's
-  result after a charge close to the limit and takes every line to arrive
-  six cycles after the present cycle, so about three snoops are accepted in
-  six cycles instead of four. A second attempt kept an arrival count for each
-  charged snoop and a bound of 10 for new snoops, which brought the three
-  tests to 1,670, 1,844 and 1,832 cycles but took `reconfig_time_3` to 2,258
-  and `stress_reset_1` to 2,488, so it was not taken. Each test reports the
-  worst of about 50 changes on one seed, and that figure moved by up to 500
-  cycles with each small change of the rule's timing.
+- The 2,000-cycle change limit under full store and snoop traffic is
+  missed. On their own seeds `stress_reconfig_1` (2,414 cycles),
+  `stress_reconfig_2` (2,820) and `stress_reset_3` (2,266) miss it on the
+  large build, and a sweep of other seeds (see the verification chapter,
+  Seed sweep) missed it in 47 of 124 runs of the stress tests on the large
+  build (worst 3,048) and 2 of 124 on the small build (worst 2,180), and in
+  `reconfig_time_1` on seed 1001 (a way disable of 2,380 cycles, large
+  build). Those seeds are kept as tests of their own and listed as known
+  failures for their change time. The `reconfig_time_*` and `dr18_dr19_*`
+  figures of the table above hold on their own seeds only. At least nine
+  tenths of every missed change is the drain of the old-epoch groups, with
+  the home node's write-back go-ahead within its bound. The three tests met
+  the limit on their own seeds (1,878, 1,472 and 1,620) before the snoop
+  acceptance rule began to count the responses and data beats owed, which
+  accepts about three snoops in six cycles instead of four. Measurements
+  showed that the write-back hold of the rule never held a ready write-back
+  and that replays going first cost only 100 to 240 waiting cycles a block.
+  A second attempt kept an arrival count for each charged snoop and a bound
+  of 10 for new snoops, which brought the three tests to 1,670, 1,844 and
+  1,832 cycles but took `reconfig_time_3` to 2,258 and `stress_reset_1` to
+  2,488, so it was not taken. The cause within the drain is not found.
+- Two seeds of the sweep fail a cover demand of the test, not a design
+  check, on the small build, and are known failures of the testbench: in
+  `stress_reset_2` on seed 1016 a reset abandons the only way enable, so no
+  way enable completes, and in `reset_in_change` on seed 1003 no core model
+  offers a load in the first cycle after a reset.
 - `dr16_back_to_back` (a rewrite of RANK_CAP with its own value, not held to
   the limit) took 2,660 cycles on the large build (2,382 before the snoop
   acceptance rule), nearly all of it drain, with 14 ordered requests. A
