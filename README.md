@@ -174,7 +174,7 @@ requirements of the block.
 | snoops measured of those accepted, over every top-level test | none | 709,003 of 723,095 | 596,142 of 607,357 |
 
 The seed sweep of the verification chapter ran the random and stress tests
-of the binaries that `make test` builds on 31 other seeds each (`hsb_tb
+of the binaries that `make test` builds on 5 to 31 other seeds each (`hsb_tb
 <test> --seed N`, 1,087 runs). Over it the worst change was 3,048 cycles on
 the large build and 2,180 on the small one in the stress tests, and 2,380 and
 1,408 in `reconfig_time_*` and `dr18_dr19_*`; the largest snoop answer was
