@@ -2425,7 +2425,7 @@ must move with its code.
      - default arm of the MSHR state case, whose register is reset and is
        written only with the nine listed states
    * - ``rtl/hsb_mshr_wb.v``
-     - 232 to 233
+     - 240 to 241
      - default arm of the write-back buffer state case, whose register is
        reset and is written only with the six listed states
 
@@ -2506,7 +2506,7 @@ to lines 361, 177 and 178, and 269.
 
    * - place
      - not reached
-   * - ``hsb_mshr_wb.v`` 254
+   * - ``hsb_mshr_wb.v`` 262
      - a snoop that takes a write-back buffer before the line's data is in it
    * - ``hsb_l1_walk.v`` 232
      - the walk request still held after the walk has finished, which the
