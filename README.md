@@ -168,10 +168,11 @@ requirements of the block.
 | the same, every line of the way dirty, a limit for each change (`dr18_dr19_change_time_1`, `_2`) | at most 2,000 | 1,730 | 940 |
 | the same, worst over every other reconfiguration test (`dr16_back_to_back`) | none | 2,660 | 1,222 |
 | the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | at most 2,000 in the first | 2,820 (missed, see known issues) / 1,912 | 1,488 / 1,266 |
+| the same, the failing seeds of the seed sweep kept as tests (`*_seed_*`), stress tests / `reconfig_time_1` | at most 2,000 | 3,048 / 2,380 (missed) | 2,180 (missed) / 810 |
 | cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 5,053 / 3,815 | 2,465 / 3,432 |
 | largest answer time of a snoop to an unlocked line, cycles, over every top-level test, outbound channels ready or not | at most 12 | 12 | 12 |
 | the same, among snoops whose outbound channels stayed ready | at most 12 | 12 | 11 |
-| snoops measured of those accepted, over every top-level test | none | 709,003 of 723,095 | 596,142 of 607,357 |
+| snoops measured of those accepted, over every top-level test | none | 1,058,643 of 1,078,682 | 929,860 of 945,935 |
 
 The seed sweep of the verification chapter ran the random and stress tests
 of the binaries that `make test` builds on 5 to 31 other seeds each (`hsb_tb
