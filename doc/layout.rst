@@ -15,8 +15,10 @@ Runs
 ----
 
 The large build synthesizes to about 850,000 cells, far more than one run
-can place and route. A unit or submodule of up to about 50,000 cells is laid
-out at the size of the large build. A larger one is laid out at a reduced
+can place and route. A block past 40,000 cells may be laid out at reduced
+sizes or unit by unit, but a unit or submodule of up to about 50,000 cells
+still fits one run on this machine and is laid out at the size of the large
+build. A larger one is laid out at a reduced
 depth that keeps every width, lane and port count of the large build, so the
 datapaths, the load ports and the commit lanes are those of the product, and
 only the number of entries and the depth of the select and search trees are

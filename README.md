@@ -322,8 +322,10 @@ large build and 16 fakeram7_64x256 and 10 fakeram7_128x64 in the small one
 `make pnr` takes units and submodules through the stock OpenROAD flow for
 ASAP7 at 400 MHz, one run at a time, from the config and SDC of `make synth`,
 and `syn/pnr_report.py` fails a run on a missing report, an unreadable line,
-an unrouted net, a router DRC violation or negative slack. A unit that stays
-under about 50,000 cells is laid out at the size of the large build, a larger
+an unrouted net, a router DRC violation or negative slack. Past 40,000 cells
+a unit may be laid out at reduced sizes or unit by unit, but one that stays
+under about 50,000 cells still fits a run and is laid out at the size of the
+large build, a larger
 one at a reduced depth that keeps every width, lane and port count, and the
 units that stay too large at every depth (hsb_sb, hsb_l1, hsb_mshr) are laid
 out submodule by submodule (the layout chapter of the documentation gives
