@@ -410,6 +410,18 @@ builds.
      - 0
      - 57 min
      - 10.3 GB
+   * - ``l1_walk``
+     - 24,575
+     - 2,205.8
+     - 8.1 %
+     - 248.8
+     - 85.8
+     - 888.8
+     - 48.6
+     - 0
+     - 0
+     - 71 min
+     - 16.9 GB
 
 These runs pass, each on the RTL of its module as it is now. The first
 ``snp`` run, before the snoop acceptance rule, gave 9,912 cells and 822.4 ps

@@ -347,9 +347,12 @@ of the chapter's list has not been run yet.
 | hsb_sq, `SQ_ENTRIES=16` | 30,521 | 3,603.4 | 43.2 % | 531.0 / 1,218.9 | 79.6 / 36.7 | 0 | 0 |
 | hsb_sb_line, large build | 8,814 | 887.2 | 58.4 % | 1,219.3 / 1,648.6 | 12.3 / 25.4 | 0 | 0 |
 | hsb_l1_tags, large build | 22,754 | 7,662.9 | 44.4 % | 464.5 / 1,180.0 | 106.1 / 52.0 | 0 | 0 |
+| hsb_l1_walk, large build | 24,575 | 2,205.8 | 8.1 % | 248.8 / 888.8 | 85.8 / 48.6 | 0 | 0 |
 
 The hsb_sq run took 120 minutes and 9.9 GB. The hsb_sb_line run passes with
-2,483 hold buffers, where its first run stopped at the flow's default cap. The
+2,483 hold buffers, where its first run stopped at the flow's default cap,
+and hsb_l1_tags with 6,001, where its first run stopped the same way. The
+hsb_l1_walk run took 71 minutes and 16.9 GB. The
 hsb_mshr_alloc run has the least setup slack at the slow corner (26.5 ps),
 on a path from its input ports, whose 500 ps input delay stands in for the
 neighbouring logic.
