@@ -433,7 +433,7 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   runs of hsb_sb, hsb_l1 and hsb_mshr, the run of hsb_grp at 16 SB entries
   and the runs of hsb_mshr and hsb_mshr_obq at their present queue depth
   have not finished (the layout chapter lists them with their sizes, about
-  480,000 cells after synthesis in all, more than ten hours of runs on this
+  470,000 cells after synthesis in all, more than ten hours of runs on this
   machine), so `make pnr` has not passed for the block and no release is
   made. The port
   delays refer to the clock at its source, so every input path needs hold
