@@ -1903,9 +1903,10 @@ Stress tests). They have since been listed in
      - 0
 
 ``make test`` then ran with every test of both builds, the seven snoop stall
-tests among them, in the ``.ci/run`` of a clean clone of the present RTL that
-the README describes. It passed, with the three known failures of the large
-build, and the snoop answer figures over every top-level test of that run are
+tests, the specification tests and the kept sweep seeds among them, in the
+``.ci/run`` of a clean clone of the present RTL that the README describes. It
+passed, with eight known failures on the large build and five on the small
+one, and the snoop answer figures over every top-level test of that run are
 below.
 
 .. list-table::
@@ -1915,8 +1916,8 @@ below.
      - large
      - small
    * - snoops measured of those accepted
-     - 709,003 of 723,095
-     - 596,142 of 607,357
+     - 1,058,643 of 1,078,682
+     - 929,860 of 945,935
    * - largest answer time, cycles (limit 12)
      - 12
      - 12

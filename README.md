@@ -230,8 +230,8 @@ hsb_fwd.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-In that run the rows took 572 s after the unchanged tree was built, while a
-layout run and a gate-level build shared the machine.
+In that run the rows took 520 s after the unchanged tree was built (107 s),
+while a layout run shared the machine.
 
 ### Synthesis
 
@@ -514,11 +514,14 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   are older than the tools used here (Verilator 5.032 against 5.052, Yosys
   0.52 against 0.69 with the slang front end built in). A clean machine
   needs them on the path first.
-- `.ci/run` passed on a clean clone with no HOME in 25.6 minutes on an
-  eight-processor machine that a layout run and a gate-level build shared
-  (the 14 proofs took about 3 minutes and `make mutants` about 12), on the
-  tree before the last documentation changes. It has not been timed on
-  fewer processors.
+- `.ci/run` passed on a clean clone with no HOME in 26.3 minutes (1,575 s)
+  on an eight-processor machine that a layout run shared (the 14 proofs
+  took about 3 minutes and `make mutants` about 10), on the tree before the
+  last documentation changes: units 31 and 14 cases on each build,
+  top-level 110 passed and 8 known on the large build, 113 and 5 on the
+  small one, coverage with no miss (lines 887 of 889, branches 763 of 770),
+  14 proofs, and 30 mutant rows (26 killed, 2 proved, 2 waived). It has not
+  been timed on fewer processors.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
