@@ -256,8 +256,11 @@ config, with the default parameters of the unit, which are those of the large
 build. `syn/report.py` prints the figures and fails on a missing or
 unreadable report or on negative slack.
 
-The table gives the whole block of the present RTL as measured by `make
-synth`, with each unit's cells, area and the worst path that ends in it.
+The table gives the whole block as measured by `make synth`, with each
+unit's cells, area and the worst path that ends in it, on the present RTL
+except for the grant-state error of hsb_mshr and the id padding of
+hsb_mshr_wb, which came later and have not been synthesized with the whole
+block.
 Slack is in picoseconds, area in square micrometres including the macros.
 The whole target took about 44 minutes wall-clock (31 minutes of it in ABC)
 on a machine shared with a layout run and the tests.
