@@ -260,7 +260,10 @@ The table gives the whole block as measured by `make synth`, with each
 unit's cells, area and the worst path that ends in it, on the present RTL
 except for the grant-state error of hsb_mshr and the id padding of
 hsb_mshr_wb, which came later and have not been synthesized with the whole
-block.
+block. hsb_mshr of the present RTL alone (`make synth SYN_UNIT=mshr`, port
+delays in place of its neighbours) has 135,116 cells and 18,046 square
+micrometres, with setup slack of 382.2 ps at WC and 1,008.3 ps at BC and
+hold slack of 56.9 and 43.2 ps.
 Slack is in picoseconds, area in square micrometres including the macros.
 The whole target took about 44 minutes wall-clock (31 minutes of it in ABC)
 on a machine shared with a layout run and the tests.
