@@ -135,8 +135,11 @@ bool known_covers(const std::string& reason, const std::string& detail, bool ans
   if (reason.rfind(kAnswerOnlyTag, 0) == 0) return answer_only;
   if (answer_only) return false;
   size_t colon = detail.find(": ");
-  size_t end = detail.find("; ");
-  std::string first = colon == std::string::npos ? detail : detail.substr(colon + 2, end == std::string::npos ? end : end - colon - 2);
+  std::string first = detail;
+  if (colon != std::string::npos) {
+    size_t end = detail.find("; ", colon + 2);
+    first = detail.substr(colon + 2, end == std::string::npos ? end : end - colon - 2);
+  }
   size_t open = reason.find('"');
   size_t close = open == std::string::npos ? open : reason.find('"', open + 1);
   if (close != std::string::npos) return first.find(reason.substr(open + 1, close - open - 1)) != std::string::npos;
@@ -148,6 +151,7 @@ bool known_covers(const std::string& reason, const std::string& detail, bool ans
 }  // namespace
 
 std::vector<TestCase> seed_tests(const std::vector<TestCase>& every);
+TestCase reseeded(const TestCase& base, uint64_t seed, const std::string& name = "");
 
 int main(int argc, char** argv) {
   std::vector<std::string> names;
@@ -185,15 +189,7 @@ int main(int argc, char** argv) {
 
   // a given seed replaces the test's own, and the test keeps its other settings
   if (seed_given)
-    for (TestCase& test : tests) {
-      std::function<TestConfig()> make = test.make;
-      test.seed = seed;
-      test.make = [make, seed] {
-        TestConfig config = make();
-        config.seed = seed;
-        return config;
-      };
-    }
+    for (TestCase& test : tests) test = reseeded(test, seed);
   if (list) {
     for (TestCase& test : tests) std::cout << test.name << " " << test.seed << "\n";
     return 0;

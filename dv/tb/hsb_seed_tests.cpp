@@ -3,6 +3,18 @@
 
 #include "hsb_tb.h"
 
+TestCase reseeded(const TestCase& base, uint64_t seed, const std::string& name) {
+  std::function<TestConfig()> make = base.make;
+  return {name.empty() ? base.name : name, seed,
+          [make, name, seed] {
+            TestConfig config = make();
+            if (!name.empty()) config.name = name;
+            config.seed = seed;
+            return config;
+          },
+          base.large_only};
+}
+
 // failing seeds of the random tests, each kept as its base test on that seed
 std::vector<TestCase> seed_tests(const std::vector<TestCase>& every) {
   const std::vector<std::pair<std::string, uint64_t>> runs = {
@@ -18,17 +30,7 @@ std::vector<TestCase> seed_tests(const std::vector<TestCase>& every) {
   for (const auto& run : runs) {
     auto base = std::find_if(every.begin(), every.end(), [&run](const TestCase& test) { return test.name == run.first; });
     if (base == every.end()) throw std::runtime_error("seed case names no test: " + run.first);
-    std::string name = run.first + "_seed_" + std::to_string(run.second);
-    uint64_t seed = run.second;
-    std::function<TestConfig()> make = base->make;
-    tests.push_back({name, seed,
-                     [make, name, seed] {
-                       TestConfig config = make();
-                       config.name = name;
-                       config.seed = seed;
-                       return config;
-                     },
-                     base->large_only});
+    tests.push_back(reseeded(*base, run.second, run.first + "_seed_" + std::to_string(run.second)));
   }
   return tests;
 }

@@ -1136,6 +1136,9 @@ TestConfig stress(const std::string& name, uint64_t seed, const Options& options
   config.finish = [s, options](Harness& h) {
     h.figure = figures(h, s);
     if (!s->steps.empty()) h.fail("a procedure did not finish");
+    if (options.bounded && s->worst("") > kChangeLimit)
+      h.fail_last("worst change " + std::to_string(s->worst("")) + " cycles from the write to done, limit " +
+                  std::to_string(kChangeLimit));
     for (const ChangeRecord& change : s->changes)
       if (!change.abandoned && !change.done) h.fail(who(change.core) + change.kind + " written at cycle " +
                                                     std::to_string(change.written) + " never showed done");
@@ -1164,10 +1167,6 @@ TestConfig stress(const std::string& name, uint64_t seed, const Options& options
     for (const std::string& key : needed)
       if (!h.cover[key]) h.fail("cover point not reached: " + key);
 
-    // last, so that a known miss of the limit hides no other failure
-    if (options.bounded && s->worst("") > kChangeLimit)
-      h.fail("worst change " + std::to_string(s->worst("")) + " cycles from the write to done, limit " +
-             std::to_string(kChangeLimit));
   };
   return config;
 }
