@@ -181,6 +181,7 @@ module hsb_mshr #(
   wire [                WB_BUFFERS-1:0] wb_request;
   wire [                WB_BUFFERS-1:0] wb_wait_go;
   wire [      WB_BUFFERS*LINE_BITS-1:0] wb_line;
+  wire [                WB_BUFFERS-1:0] wb_taken;
 
   // load ports padded to two lanes
   wire [                           1:0] port_valid;
@@ -666,6 +667,7 @@ module hsb_mshr #(
       .buffer_request   (wb_request),
       .buffer_wait_go   (wb_wait_go),
       .buffer_line      (wb_line),
+      .buffer_taken     (wb_taken),
       .spare_valid      (wb_any),
       .spare_index      (wb_pick),
       .walk_spare_valid (mshr_l1_walk_spare_valid),
@@ -684,7 +686,9 @@ module hsb_mshr #(
       .end_id           (wb_end_id)
   );
 
-  assign mshr_wb_valid = wb_active;
+  // Once a snoop has taken a buffer's data the line belongs to another hart, so a later snoop
+  // must find it absent here and not get the stale data again.
+  assign mshr_wb_valid = wb_active & ~wb_taken;
   assign mshr_wb_line  = wb_line;
 
   // outbound data

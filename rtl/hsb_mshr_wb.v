@@ -38,6 +38,7 @@ module hsb_mshr_wb #(
     output wire [                    WB_BUFFERS-1:0] buffer_request,
     output wire [                    WB_BUFFERS-1:0] buffer_wait_go,
     output wire [WB_BUFFERS*`HSB_LINE_ADDR_BITS-1:0] buffer_line,
+    output wire [                    WB_BUFFERS-1:0] buffer_taken,
     output wire                                      spare_valid,
     output reg  [            $clog2(WB_BUFFERS)-1:0] spare_index,
     output wire                                      walk_spare_valid,
@@ -163,6 +164,8 @@ module hsb_mshr_wb #(
   end
 
   wire [ID_BITS-1:0] sending_txn = ID_BASE + {{(ID_BITS - INDEX_BITS) {1'b0}}, sending_index_reg};
+
+  assign buffer_taken = taken_reg;
 
   assign send_valid  = sending_reg;
   assign send_id     = {{PAD_BITS{1'b0}}, sending_txn};

@@ -68,6 +68,9 @@ module hsb_mshr_checker #(
     input logic [             WB_BUFFERS-1:0] wb_active,
     input logic [           WB_BUFFERS*3-1:0] wb_state,
     input logic [          WB_BUFFERS*42-1:0] wb_line,
+    input logic [             WB_BUFFERS-1:0] wb_taken,
+    input logic                               l1_mshr_wb_take_valid,
+    input logic [     $clog2(WB_BUFFERS)-1:0] l1_mshr_wb_take_index,
     input logic                               ret_pick_valid,
     input logic                               ret_stage_valid,
     input logic [    $clog2(OBQ_LINES+1)-1:0] obq_count,
@@ -381,6 +384,12 @@ module hsb_mshr_checker #(
   assert property (l1_mshr_walk_take && fill_reserve |-> walk_spare_index != fill_reserve_index)
   else $error("a fill and the walk took the same write-back buffer");
 
+  // a snoop takes a buffer's data at most once
+  a_take_once :
+  assert property (l1_mshr_wb_take_valid |->
+      !(wb_active[l1_mshr_wb_take_index] && wb_taken[l1_mshr_wb_take_index]))
+  else $error("a snoop took write-back data that an earlier snoop had taken");
+
   c_fill_buffer_during_walk :
   cover property (l1_mshr_walk_claim && fill_reserve);
   c_fill_buffer_of_walk_share :
@@ -558,6 +567,9 @@ bind hsb_mshr hsb_mshr_checker #(
     .wb_active             (wb_active),
     .wb_state              (u_wb.state_reg),
     .wb_line               (wb_line),
+    .wb_taken              (wb_taken),
+    .l1_mshr_wb_take_valid (l1_mshr_wb_take_valid),
+    .l1_mshr_wb_take_index (l1_mshr_wb_take_index),
     .ret_pick_valid        (u_ret.pick_valid),
     .ret_stage_valid       (u_ret.pick_valid_reg),
     .obq_count             (u_obq.count_reg),
