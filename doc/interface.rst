@@ -269,7 +269,8 @@ response.
 
 A flush names only uncommitted entries. Commits in the same cycle apply to
 older entries and are applied first. An allocation in the same cycle as a
-flush is younger than the flushed entry and is freed with it.
+flush is younger than the flushed entry and is freed with it. An execution
+write in the cycle of the flush that frees its entry is allowed and ignored.
 
 Fence and AMO completion
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -384,7 +385,8 @@ the block (the core ignores the responses of loads that it has flushed).
      - cause
    * - 1
      - partial
-     - stores older than the load cover some but not all of its bytes
+     - the SQ and SB entries that the load value rule searches cover some but
+       not all of its bytes
    * - 2
      - data pending
      - the youngest older store that covers a byte has no data yet
@@ -421,6 +423,15 @@ reason 1 on partial cover. When SB entries supply some of its bytes, the block
 then seals the open region of the SB, so that the replay eventually reads
 whole data. A committed store is visible to this search in the SQ, the SB or
 the L1 in every cycle.
+
+The SQ and SB are searched as they stand at the start of the cycle in which
+the load is accepted, with the allocations of that cycle, and an AMO counts as
+not yet written for a load accepted in or before the cycle of its response.
+Once a group's lock on a line has been taken, the line's SB entry holds the
+whole line and covers every byte of it, up to the cycle in which the group's
+lines are unlocked. No entry of a written group is searched after that cycle.
+A load that queued stores cover in part therefore completes with data when
+the rest of its bytes lie in such an entry.
 
 A load also replays with reason 3 while any store or AMO older than it in the
 SQ has no address, and with reason 4 while any AMO older than it has not
@@ -488,7 +499,8 @@ TSO-legal order: no hart sees a younger store of this hart without every older
 one. In group mode, a committed store whose line is already held by an unsealed
 SB entry merges into it, and every SB entry between the two joins one group.
 A group never holds two lines of the same rank (line address modulo the rank
-modulus M of its epoch) and never more than ``GROUP_LINES`` lines. Sealing and
+modulus M of its epoch) and never more than ``GROUP_LINES`` lines. In modes 0
+and 1, as in narrow mode, every group is one SB entry. Sealing and
 batching decide group boundaries and are not visible at the ports except
 through the event counters.
 
@@ -665,7 +677,9 @@ transaction ends. The block has at most one transaction outstanding per line,
 a write-back included. Ordered ReadUnique and Upgrade requests always use id
 ``MSHRS-1``, and the victim of their fill id ``MSHRS+WB_BUFFERS-1``. A
 ReadUniquePrefetch is sent only if more than a quarter of the other MSHRs stay
-free after it (at least 4 in the large build and 2 in the small).
+free after it (at least 4 in the large build and 2 in the small). The margin
+is checked when the prefetch takes its MSHR, so the requests of MSHRs taken
+later can leave before it.
 
 Dataless responses (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -692,8 +706,8 @@ Inbound data (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A data grant is two beats, bytes 0 to 31 first, the second with
-``m_rdat_last`` high. Both beats carry the same id and state. Grants are
-always clean.
+``m_rdat_last`` high. Both beats carry the same id and state. Beats of
+different grants may interleave. Grants are always clean.
 
 Snoops (L2 to block)
 ~~~~~~~~~~~~~~~~~~~~
@@ -807,23 +821,28 @@ Snoop outcomes
      - SnpRespData I
      - SnpRespData I
      - SnpRespData I
+   * - waiting in a write-back buffer whose data a snoop has taken
+     - SnpResp I
+     - SnpResp I
+     - SnpResp I
    * - locked (E or M)
      - parked, answered as above after the unlock
      - parked, answered as above after the unlock
-     - SnpNack at once, line kept
+     - SnpNack within the answer limit, line kept
 
-A snoop to an unlocked line is answered within 12 cycles, with the outbound
-channels ready or not, however many snoops are parked. A parked snoop never
-delays a snoop to another line. A SnpRespData is followed by its two data
-beats, and the order between the response and the beats is free.
+A snoop to an unlocked line is answered within 12 cycles of its acceptance,
+with the outbound channels ready or not, however many snoops are parked. A
+SnpRespData is followed by its two data beats, and the order between the
+response and the beats is free.
 
 Snoop answer time
 ~~~~~~~~~~~~~~~~~
 
 A snoop is answered by the transfer of its response on ``m_srsp`` and, for a
-SnpRespData, of its last data beat on ``m_wdat``. Its answer time runs from
-the cycle in which it is accepted (``m_snp_valid`` and ``m_snp_ready`` high)
-to the later of those transfers, in cycles, with some cycles left out. The
+SnpRespData, of its last data beat on ``m_wdat``. Its answer time counts
+the cycles after the one in which it is accepted (``m_snp_valid`` and
+``m_snp_ready`` high) up to and including the cycle of the later of those
+transfers, with some cycles left out. The
 L2 side decides when it takes a transfer, so a cycle is not counted when the
 block offers a transfer that the L2 side refuses on a channel where this
 snoop still waits:
@@ -872,10 +891,10 @@ What the L2 side must guarantee
 * It may keep a ReadUnique or Upgrade waiting while the line is locked at
   another hart (the snoop it sent is parked there).
 * A WriteBack is a transaction on its line: the go-ahead is sent when the
-  line's earlier transactions have ended. A snoop to the line that arrives
-  before the go-ahead, or before the WriteBack itself has left, is answered
-  from the write-back buffer, and the data that follows the go-ahead is then
-  marked cancelled.
+  line's earlier transactions have ended. The first snoop to the line that
+  arrives before the go-ahead, or before the WriteBack itself has left, is
+  answered from the write-back buffer, and the data that follows the go-ahead
+  is then marked cancelled. The block then holds nothing of the line.
 * A CompAck follows every grant (data or dataless), and never a Nack or a
   go-ahead.
 * The block evicts clean lines (S or E) without a message, so the L2 side may
@@ -905,8 +924,9 @@ Races on one line
        the line is no longer E or M), or the lock is taken first and the
        snoop is parked (or Nacked if it is a SnpUniquePrefetch)
    * - snoop and write-back
-     - a snoop before the go-ahead is answered from the buffer with data and
-       final state I, and the write-back data is cancelled
+     - the first snoop before the go-ahead is answered from the buffer with
+       data and final state I, and the write-back data is cancelled. A later
+       snoop finds the line not present.
    * - fill and snoop
      - cannot meet: the L2 side sends no snoop before the CompAck
    * - Upgrade and a snoop that takes the S copy
@@ -964,7 +984,7 @@ The registers are 32 bits wide on an AMBA APB4 slave.
    * - ``s_apb_prdata``
      - 32
      - out
-     - read data, zero outside a read access
+     - read data, zero except in the access phase of a read
    * - ``s_apb_pslverr``
      - 1
      - out

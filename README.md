@@ -32,9 +32,10 @@ rollback or a central arbiter.
   conflict, at the group-line limit and on every sealing trigger (fence, AMO,
   MODE write, COMMIT, refused merge, watermark, drain timer, partial-cover
   load). Two stores a cycle, the second able to merge into the first's entry.
-- Group sequencer: ownership probes and ReadUniquePrefetch for every line of
-  the head group and the next sealed group that is not held in E or M,
-  overlapped with the current group's locks and bulk write, lock phase started
+- Group sequencer: ownership probes and ReadUniquePrefetch for every line
+  that is not held in E or M of the head group, and of the item right after
+  it when that item is a sealed group (a group behind a fence gets no
+  prefetch until it is the head), overlapped with the current group's locks and bulk write, lock phase started
   only with the parking buffer empty, locks in strictly ascending rank, squash
   and ordered ReadUnique or Upgrade on the reserved MSHR after a failed lock,
   each lock waiting only for the prefetch of its own line, merge of old data
@@ -61,7 +62,8 @@ rollback or a central arbiter.
   responses and beats already owed, every unanswered snoop counted as owing
   data. Snoops are parked when they hit a locked line (one slot per line of a
   group), Nacked when a prefetch snoop hits one, replayed after the unlock
-  ahead of new snoops, and answered from write-back buffers. At most one
+  ahead of new snoops, and answered from write-back buffers (the first snoop
+  only, later ones find the line not present). At most one
   write-back line passes a queued snoop line on the outbound data channel, and
   grants never wait on the response channel. Invalidation notices go to the
   load queue.
