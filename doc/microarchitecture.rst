@@ -789,7 +789,10 @@ Results:
   on ``l1_rdata`` with destination snoop and tag = snoop id, or, if the line
   was in a write-back buffer, through ``l1_mshr_wb_take_*`` (M1), after which
   ``hsb_mshr`` sends the buffer's data as snoop data and cancels the
-  write-back.
+  write-back. ``mshr_wb_valid`` shows only the buffers whose data no snoop
+  has taken, so a later snoop to that line misses and is answered SnpResp I.
+  A victim that M2 or M3 still carries is matched for one cycle only, before
+  any snoop can have taken it.
 * Fills: ``l1_mshr_fill_done_*`` is valid in M2: the MSHR id, whether it
   allocated, and whether a dirty victim went to the fill's write-back buffer
   (with its line). The victim data comes on ``l1_rdata`` with destination
@@ -1355,8 +1358,9 @@ Group sequencer
 ``hsb_grp`` works on the head item and looks one sealed group ahead. Its
 states are IDLE, RUN (probes, prefetches, lock phase and merge), COMPUTE (one
 cycle of an AMO), WRITE (bulk write) and FENCE (one cycle). It takes the head
-item when it is idle. While it works on an item it copies the lines
-of the following sealed group (``sb_grp_next_*``) into a second bank, and when
+item when it is idle. While it works on an item it copies the lines of the
+item right after it, when that item is a sealed group (``sb_grp_next_*``),
+into a second bank, and when
 the head group finishes, that group moves into the head bank in the same
 cycle, so the next lock phase needs no take cycle.
 
