@@ -405,8 +405,10 @@ the block (the core ignores the responses of loads that it has flushed).
      - the load missed and no MSHR could take it
    * - 7
      - retry
-     - a notice for the line was raised while the load was in flight, or the
-       miss transaction ended without data
+     - a notice for its line is on ``s_notice`` one or two cycles after the
+       load is accepted, or three cycles after it when the load would
+       otherwise complete with data, or the miss transaction ended without
+       data
 
 When several reasons apply, the first of 3, 4, 2, 1, 7, 5 and 6 in that order
 is reported.
@@ -467,6 +469,12 @@ The block guarantees that a load that read the line before a notice either
 has its response delivered before that notice or is replayed with reason 7.
 A miss fill that returns data without allocating delivers all of its load
 responses before its notice.
+
+A fill enters the maintenance pipeline only after the last beat of its grant,
+so its notices follow that beat by 6 cycles or more, later when it first
+returns data to waiting loads or waits for the pipeline. These are the notice
+of the line that the fill evicts, which concerns the copy held before the
+fill, and the notice of a fill that completes without allocating.
 
 Ordering at the core side
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1105,8 +1113,14 @@ nothing. A read of an unmapped address returns zero.
 Bits outside the listed fields are ignored on write and read as zero, except
 that a WATERMARK write is checked as a whole 32-bit value. The counters are 32
 bits and wrap. STATUS is read-only except bit 3, which a write of 1 clears,
-and a write to STATUS is never refused. An error in the same cycle as the
-clearing write leaves bit 3 set.
+and a write to STATUS is never refused. An error on ``m_rsp`` or ``m_rdat``
+is registered one cycle after its transfer and shows in bit 3 from the cycle
+after that. An error on ``m_snp`` is registered when the maintenance pipeline
+reaches the snoop, four cycles after its acceptance when the snoop enters the
+pipeline at once. A write of 1 to bit 3 clears the errors registered before
+the cycle of its access phase. An error registered in that cycle leaves bit 3
+set, so an ``m_rsp`` or ``m_rdat`` error transferred one cycle before the
+access also stays set.
 
 The effective rank modulus M is ``L1_SETS`` times the largest power of two not
 above the number of enabled ways, capped by ``2**RANK_CAP``. A write to MODE
