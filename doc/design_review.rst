@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it (DR1 to DR14). A second review of
 the plan added the rows R1 to R6, and analysis of the design, its protocol
-models and its random tests later added R7 to R12, and a check of the
-specification against the RTL added R13. The revised
+models and its random tests later added R7 to R12, a check of the
+specification against the RTL added R13, and a case of two snoops to one
+write-back buffer added R14. The revised
 reconfiguration, which starts the way walk at the write of a change, was
 reviewed in the same way and added DR15 to DR19. A review of the landed
 design found that snoop answers ran late while the L2 side held the outbound
@@ -412,3 +413,17 @@ whose covering test is a known failure says so.
        bit 3. The grant is still installed, so its MSHR closes and the block
        cannot hang on it.
      - top-level ``grant_s_ordered`` (fails without the check)
+   * - R14
+     - Every way of a set is dirty and a fill evicts line X, whose WriteBack
+       waits for its go-ahead. A SnpShared takes X's data from the
+       write-back buffer with final state I, and the L2 side gives X to
+       another hart, which writes it. A SnpUnique to X before the go-ahead
+       is answered SnpRespData I again with the data that the first snoop
+       took, so an L2 side that trusts the answer replaces the newer line
+       with stale data.
+     - data corruption
+     - Once a snoop has taken a buffer's data, later snoops to its line are
+       answered SnpResp I and take nothing. The buffers report the taken
+       flag to the maintenance pipeline.
+     - top-level ``snoop_after_take``, which fails without the fix, and the
+       mshr checker assertion ``a_take_once``

@@ -152,7 +152,10 @@ that found its line present, and every log counts it under the cover point
 
 A test can also have the home node hold the grants of named lines until the
 test releases them, and Nack every ReadUniquePrefetch of named lines, as the
-interface allows.
+interface allows. It can hold the WriteBacks of named lines at the home node,
+so that transactions that reach the line meanwhile go ahead of them, and keep
+``m_req_ready`` low at named blocks. The hold of a WriteBack counts towards
+its go-ahead latency.
 
 When a block is reset, the home node first takes in the messages already
 accepted from it, answers its open snoops as SnpResp I, ends its requests and
@@ -216,7 +219,9 @@ store's number within its word, so a load of 2, 4 or 8 bytes names its store
 exactly. A 1-byte load names it only when one store matches; otherwise only
 its value is checked.
 
-The home node reports every dirty line it receives. Each changed word must
+The home node reports every dirty line it receives, and it takes the data of
+every SnpRespData as the line's newest value, also from a block that it
+records as I, so stale snoop data reaches these checks. Each changed word must
 carry a committed, unflushed store of the block that sent it and must not go
 back to an older value. The order of these values is the coherence order of
 the word. A store that never reached the home node is placed just before the
@@ -259,9 +264,10 @@ The following are checked in every run:
   one transaction per line
 * snoop responses only for accepted snoops, SnpNack only for
   SnpUniquePrefetch, final state I for SnpUnique and SnpUniquePrefetch,
-  SnpRespData I for a snoop to a line waiting for write-back, snoop data
-  only with SnpRespData, dirty data only from the line's owner, CompAck only
-  after a grant
+  SnpRespData I for a snoop to a line waiting for write-back and SnpResp I
+  once an earlier snoop has taken that line's data, snoop data only with
+  SnpRespData, dirty data only from the line's owner, CompAck only after a
+  grant
 * write-back data only after the go-ahead, cancelled exactly when a snoop
   took the data
 * at most three snoops accepted in any four cycles
@@ -748,6 +754,23 @@ that contains that text. Any other failure of a listed test fails.
        WriteBack is accepted, or, in half the rounds, while ``m_req_ready``
        holds the WriteBack at the port. Every opcode must be answered
        SnpRespData I, and the write-back data must then be cancelled
+     - both
+   * - ``snoop_after_take``
+     - in nine rounds core 0 fills a set with dirty lines and loads one
+       more line of it, and the home node keeps the victim's WriteBack from
+       its go-ahead. A first snoop, answered SnpRespData I from the
+       write-back buffer, hands the line to core 1, which stores to the
+       same word, and the home node takes the line back from core 1. A
+       second snoop to core 0, which the home node records as I, must then
+       be answered SnpResp I without data beats, and the write-back data
+       must be cancelled. The first snoop comes from core 1's request, from
+       a home SnpShared, or from core 1's load while ``m_req_ready`` holds
+       the WriteBack at the port, and the second snoop takes each of the
+       three opcodes. The go-ahead must come within the 40 cycles of the
+       write-back budget of the interface specification, counted from the
+       WriteBack's acceptance. Stale data in the second answer would return
+       the word to an older value at the home node, which the reference
+       model fails
      - both
    * - ``reset_open_duty``
      - core 1 misses, writes back and shares lines with random traffic on

@@ -180,7 +180,10 @@ void Home::sample(int core, Vhsb_top* top, uint64_t cycle) {
         for (auto& entry : port.txns) {
           BlockTxn& txn = entry.second;
           if (txn.opcode != 4 || txn.line != snoop.line || snoop.accept_cycle <= txn.start_cycle) continue;
-          if (opcode != 1 || state != 0)
+          if (txn.snooped_with_data && (opcode != 0 || state != 0))
+            harness->fail(who(core) + "snoop to a line whose write-back data a snoop already took not answered SnpResp I, line " +
+                          hex(snoop.line));
+          if (!txn.snooped_with_data && (opcode != 1 || state != 0))
             harness->fail(who(core) + "snoop to a line waiting for write-back not answered SnpRespData I, line " +
                           hex(snoop.line));
           txn.snooped_with_data = true;
@@ -622,10 +625,12 @@ void Home::snoop_done(int core, int sid, uint64_t cycle) {
   auto it = txns.find(snoop.txn);
   LineDir& entry = dir[snoop.line];
   uint32_t bit = 1u << core;
+  // The data is taken as the line's newest value before the owner is checked, as an L2 side that
+  // trusts the protocol would, so that the reference model also sees stale data.
   if (snoop.resp_opcode == 1) {
+    write_memory(snoop.line, snoop.data, core, cycle);
     if (entry.owner != core)
       harness->fail(who(core) + "dirty snoop data for line " + hex(snoop.line) + " that the block was not granted");
-    write_memory(snoop.line, snoop.data, core, cycle);
   }
   if (snoop.resp_opcode == 2) {
     if (it != txns.end()) it->second.nacked = true;
@@ -655,6 +660,11 @@ void Home::deliver(int core, InMsg& msg, uint64_t cycle) {
     txn.line = msg.line;
     txn.key = key;
     txn.arrive_cycle = cycle;
+    if (txn.type == HomeTxn::Type::WriteBack && config.held_writeback_lines.count(msg.line)) {
+      held_writebacks.push_back(key);
+      harness->cover["write-back held by the test"]++;
+      return;
+    }
     LineDir& entry = dir[msg.line];
     if (entry.active >= 0) requests_waited++;
     entry.waiting.push_back(key);
@@ -719,6 +729,7 @@ void Home::step(uint64_t cycle) {
   }
   release_goaheads(cycle);
   release_grants(cycle);
+  release_writebacks(cycle);
 
   // oldest front request first, so filter entries are granted in arrival order
   std::vector<std::pair<int, uint64_t>> lines;
@@ -798,6 +809,7 @@ void Home::drive(int core, Vhsb_top* top, uint64_t cycle) {
   bool srsp_was_ready = port.srsp_ready;
   bool wdat_was_ready = port.wdat_ready;
   port.req_ready = force || rng.chance(config.req_ready);
+  if ((config.refused_requests >> core) & 1) port.req_ready = false;
   bool storm_ready = config.snoop_storm && config.storm_ready;
   port.srsp_ready = force || storm_ready || rng.chance(config.srsp_ready);
   port.wdat_ready = force || storm_ready || rng.chance(config.wdat_ready);
@@ -916,6 +928,7 @@ void Home::home_reset(uint64_t cycle) {
   set_back_invalidation.clear();
   pending_lines.clear();
   held_grants.clear();
+  held_writebacks.clear();
 }
 
 void Home::collect_all(uint64_t cycle) { collect_more(cycle); }
@@ -1031,5 +1044,24 @@ void Home::release_grants(uint64_t cycle) {
     }
     held_grants.erase(held_grants.begin() + static_cast<long>(i));
     if (it != txns.end()) advance(it->second, cycle);
+  }
+}
+
+// a released WriteBack joins its line's queue as if it arrived now
+void Home::release_writebacks(uint64_t cycle) {
+  for (size_t i = 0; i < held_writebacks.size();) {
+    auto it = txns.find(held_writebacks[i]);
+    if (it != txns.end() && config.held_writeback_lines.count(it->second.line)) {
+      ++i;
+      continue;
+    }
+    held_writebacks.erase(held_writebacks.begin() + static_cast<long>(i));
+    if (it == txns.end()) continue;
+    HomeTxn& txn = it->second;
+    txn.arrive_cycle = cycle;
+    LineDir& entry = dir[txn.line];
+    if (entry.active >= 0) requests_waited++;
+    entry.waiting.push_back(txn.key);
+    pending_lines.insert(txn.line);
   }
 }

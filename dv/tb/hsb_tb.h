@@ -221,6 +221,11 @@ struct HomeConfig {
   // grants of these lines wait until a test removes the line, and prefetches of these are Nacked
   std::set<uint64_t> held_grant_lines;
   std::set<uint64_t> nack_prefetch_lines;
+  // WriteBacks of these lines wait at the home until a test removes the line, and transactions that
+  // reach the line meanwhile go ahead of them; the wait counts towards the go-ahead latency
+  std::set<uint64_t> held_writeback_lines;
+  // m_req_ready stays low at these cores
+  uint32_t refused_requests = 0;
   int outbound_stall_limit = 0;
   // low stretches of m_srsp_ready and m_wdat_ready, each channel on its own. A stretch starts at this
   // chance in a cycle after a ready one, and its length is drawn evenly from 1 to stretch_longest.
@@ -442,11 +447,13 @@ class Home {
   std::set<int> refused_sets;
   std::vector<int> held_goaheads;
   std::vector<int> held_grants;
+  std::vector<int> held_writebacks;
   bool goahead_blocked(int core) const;
   bool hold_goahead(const HomeTxn& txn);
   void release_goaheads(uint64_t cycle);
   bool hold_grant(const HomeTxn& txn);
   void release_grants(uint64_t cycle);
+  void release_writebacks(uint64_t cycle);
   void line_lost(int core, uint64_t line);
 };
 

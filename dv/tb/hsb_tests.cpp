@@ -257,6 +257,7 @@ TestConfig nack_replay_test(const std::string& name, uint64_t seed) {
 
 std::vector<TestCase> fill_keep_tests();
 std::vector<TestCase> grant_state_tests();
+std::vector<TestCase> take_tests();
 
 std::vector<TestCase> all_tests() {
   std::vector<TestCase> tests;
@@ -922,5 +923,6 @@ std::vector<TestCase> all_tests() {
   for (TestCase& test : reset_snoop_tests()) tests.push_back(test);
   for (TestCase& test : spec_l2_tests()) tests.push_back(test);
   for (TestCase& test : spec_core_tests()) tests.push_back(test);
+  for (TestCase& test : take_tests()) tests.push_back(test);
   return tests;
 }
