@@ -79,6 +79,8 @@ Harness
        committed stores
    * - ``dv/tb/hsb_seed_tests.cpp``
      - random tests kept on a failing seed found by the seed sweep
+   * - ``dv/tb/hsb_snoop_offer.cpp``
+     - time of each snoop from its offer at the port to its answer
 
 The build constants are selected by the compiler define ``HSB_SMALL_BUILD``,
 which is given together with the small build's ``-G`` values.
@@ -137,6 +139,8 @@ for as long as another named core owes a CompAck. The interface allows this,
 because it bounds the go-ahead latency only for reconfiguration. A block that
 makes a fill wait for a write-back buffer can then hang with another block,
 each waiting for the other's CompAck.
+
+A test can also delay every write-back go-ahead by a fixed number of cycles.
 
 A test can also name lines whose ownership grants come late by a fixed number
 of cycles: the data grants of ReadUnique and ReadUniquePrefetch and both kinds
@@ -323,6 +327,14 @@ The plusarg ``+snoop_trace`` prints the acceptance, pipeline results,
 response and data transfers of every snoop, and every lock update and unlock,
 with the block and the cycle. Every late snoop is printed with its id and
 time.
+
+The answer time starts at the acceptance, so it leaves out the wait of a
+snoop at the port. ``snoop_offer_unlock``, ``snoop_offer_unlock_wb`` and
+``snoop_offer_walk`` measure the time from the offer of each snoop to a line
+that no block holds (the first cycle in which ``m_snp_valid`` is high with it)
+to its answer, with the same cycles left out, and hold it to the 12-cycle
+limit of the requirement. ``SnoopOffers`` in ``dv/tb/hsb_snoop_offer.cpp``
+takes these times at the pins.
 
 The home node also prints, for every run, the largest time from acceptance to
 the first cycle in which a SnpResp or SnpRespData is offered, parked snoops
@@ -725,6 +737,41 @@ that contains that text. Any other failure of a listed test fails.
        interface specification (29 cycles large, 15 small), and a snoop
        accepted after the first replayed answer must be answered after the
        last one, because replays go ahead of new snoops
+     - both
+   * - ``snoop_offer_unlock``
+     - the rounds of ``l2_unlock_wait`` 13 times. In the first four a snoop
+       to a line that no block holds is kept at the port from the acceptance
+       of the last line's snoop, and in the others one such snoop is offered
+       at 8 cycles before to 2 cycles after the group's ``s_fence_done`` (as
+       timed in the first rounds, and no earlier than that acceptance). Each
+       such snoop is timed from its offer to its answer, with the cycles that
+       the answer time leaves out also left out. It must be answered within
+       12 cycles of its acceptance, and after an unlock with every slot parked
+       it may wait at the port no longer than the limit of the interface
+       specification (33 cycles large, 17 small). Last, it must be answered
+       within 12 cycles of its offer. Reports the longest time from offer to
+       answer, wait at the port and answer time
+     - both
+   * - ``snoop_offer_unlock_wb``
+     - as ``snoop_offer_unlock``, but before each group core 0 stores to
+       eight lines of one other set and then loads a ninth, whose grant is
+       released with the group's last grant, so the WriteBack of a dirty
+       victim is in flight at the unlock. Every go-ahead leaves 36 cycles late
+       and must arrive within 40 cycles of the request (Write-back budget). A
+       WriteBack must be open at ``s_fence_done`` in at least one round, and
+       the wait limit is 62 cycles large, 30 small
+     - both
+   * - ``snoop_offer_walk``
+     - the traffic of ``snoop_behind_writeback`` with way 5 of core 0
+       disabled by the firmware procedure, except that core 0 keeps to its own
+       lines and the home node snoops it only on lines that no core touches,
+       one kept at the port in every cycle. Each such snoop must be answered
+       within 12 cycles of its acceptance and, last, of its offer. The
+       interface specification gives no wait at the port during a walk, so
+       none is checked. Reports the figures of ``snoop_offer_unlock``
+       separately for snoops offered during the walk (from the write to the
+       STATUS read that shows WALKED), in the rest of the change and outside
+       it
      - both
    * - ``l2_compack_pass``
      - core 0 loads and stores over twelve lines in each of four sets while

@@ -514,7 +514,7 @@ void Home::advance(HomeTxn& txn, uint64_t cycle) {
         auto block_txn = ports[txn.core].txns.find(txn.id);
         if (block_txn != ports[txn.core].txns.end()) block_txn->second.line_wait = cycle - txn.arrive_cycle;
         txn.waiting_data = true;
-        if (!hold_goahead(txn)) send_rsp(txn.core, 2, txn.id, cycle);
+        if (!hold_goahead(txn)) send_rsp(txn.core, 2, txn.id, cycle, config.goahead_extra);
         return;
       }
       case HomeTxn::Type::Evict:

@@ -355,22 +355,56 @@ TestConfig all_dirty(const std::string& name, uint64_t seed, bool stretches) {
 // Core 0 fills a region of one and a half caches with stores, so every way holds dirty lines, then
 // keeps storing to the first lines of the region, which the fill has evicted, so victims keep leaving.
 // Snoops at the full rate go to those hot lines only, because snoops to the rest would clean the
-// walked way before its walk. Way 5 of core 0 is disabled once the fill has gone in.
+// walked way before its walk. Way 5 of core 0 is disabled once the fill has gone in. With the offer
+// stream, core 0 is snooped instead only on lines that no core touches, one kept at its port in every
+// cycle, and each is timed from its offer to its answer.
 constexpr int kWalkedWay = 5;
 constexpr int kHotLines = kL1Sets * 2;
+constexpr uint64_t kOfferIdleBase = 0x4d0000;
+constexpr int kOfferIdleLines = 64;
+constexpr uint64_t kAnswerLimit = 12;
 
 struct WritebackRun {
   std::vector<uint64_t> region;
   size_t filled = 0;
   uint64_t writebacks_in_change = 0;
   uint64_t shared_cycles = 0;
+
+  // offer stream
+  bool offer_stream = false;
+  SnoopOffers offers;
+  std::set<uint64_t> idle;
+  size_t next_idle = 0;
+  OfferFigures walk;
+  OfferFigures change_rest;
+  OfferFigures outside;
+  OfferFigures every;
+  std::string slow_acceptance;
 };
 
-TestConfig behind_writeback(const std::string& name, uint64_t seed) {
+bool line_idle(Harness& h, uint64_t line) {
+  const LineDir& entry = h.home.dir[line];
+  return entry.active < 0 && entry.waiting.empty();
+}
+
+// the part of a way disable of core 0 in which a cycle lies: 0 walk (write to the STATUS read that shows
+// WALKED), 1 the rest of the change, 2 none
+int change_part(const Harness& h, uint64_t cycle) {
+  for (const ChangeClock& clock : h.change_clocks) {
+    if (clock.core != 0 || !clock.disables || !clock.written || cycle < clock.written) continue;
+    if (!clock.walked || cycle <= clock.walked) return 0;
+    if (!clock.done || cycle <= clock.done) return 1;
+  }
+  return 2;
+}
+
+TestConfig writeback_walk(const std::string& name, uint64_t seed, bool offer_stream) {
   auto run = std::make_shared<WritebackRun>();
   auto stats = std::make_shared<Outbound>();
+  run->offer_stream = offer_stream;
   const int region_lines = kL1Sets * kL1Ways * 3 / 2;
   for (int i = 0; i < region_lines; ++i) run->region.push_back(kOwnBase + static_cast<uint64_t>(i));
+  for (int i = 0; i < kOfferIdleLines; ++i) run->idle.insert(kOfferIdleBase + static_cast<uint64_t>(i));
   auto start = [run](Harness& h) { return run->filled >= run->region.size() && h.cores[0].rob.size() < 8; };
   TestConfig config = way_disable_procedure(name, seed, 0, kWalkedWay, start, 1500);
 
@@ -378,7 +412,13 @@ TestConfig behind_writeback(const std::string& name, uint64_t seed) {
     auto traffic = standard_traffic(h);
     traffic->own[0].assign(run->region.begin(), run->region.begin() + kHotLines);
     add_private(h, 0, run->region);
-    Generator mixed = traffic_generator(&h, traffic);
+    auto own_traffic = traffic;
+    if (run->offer_stream) {
+      // core 0 keeps to its own lines, so no snoop of another core's request reaches it
+      own_traffic = std::make_shared<Traffic>(*traffic);
+      own_traffic->shared_rate = 0.0;
+    }
+    Generator mixed = traffic_generator(&h, own_traffic);
     h.cores[0].generator = [run, mixed](int core, Instr& out) {
       if (run->filled < run->region.size()) {
         out = store(run->region[run->filled++] << 6, 3, 0);
@@ -388,6 +428,7 @@ TestConfig behind_writeback(const std::string& name, uint64_t seed) {
     };
     snoop_storm(h, *traffic);
     h.home.config.storm_lines[0] = traffic->own[0];
+    if (run->offer_stream) h.home.config.storm_mask = 0xe;
     outbound(h, false, false);
     count_responses(h, stats);
     Harness* hp = &h;
@@ -395,7 +436,20 @@ TestConfig behind_writeback(const std::string& name, uint64_t seed) {
       const ChangeClock* clock = hp->open_clock(core);
       if (core == 0 && opcode == kWriteBack && clock && clock->disables) run->writebacks_in_change++;
     };
+    run->offers.on_answer = [run, hp](const OfferedSnoop& snoop) {
+      if (!run->idle.count(snoop.line)) return;
+      run->every.add(snoop);
+      int part = change_part(*hp, snoop.offer);
+      (part == 0 ? run->walk : part == 1 ? run->change_rest : run->outside).add(snoop);
+      if (snoop.accept_time() > kAnswerLimit && run->slow_acceptance.empty())
+        run->slow_acceptance = "snoop to line " + hex(snoop.line) + " accepted at cycle " + std::to_string(snoop.accept) +
+                               " was answered " + std::to_string(snoop.accept_time()) + " cycles later";
+    };
   };
+  if (offer_stream)
+    config.port_sample = [run](Harness& h, int block) {
+      if (block == 0) run->offers.sample(h.tops[0], h.cycle);
+    };
 
   // write-back beats on m_wdat while a dirty snoop still owes its data
   auto plan_step = config.every_cycle;
@@ -403,9 +457,23 @@ TestConfig behind_writeback(const std::string& name, uint64_t seed) {
     plan_step(h, cycle);
     if (!h.cores[0].running || h.cores[0].draining) return;
     stats->sample(h);
+
+    // a snoop to an untouched line kept at the port of core 0
+    Port& port = h.home.ports[0];
+    if (run->offer_stream && !h.stop_stimulus && port.snp.size() < 2) {
+      std::vector<uint64_t> idle(run->idle.begin(), run->idle.end());
+      for (size_t tries = 0; tries < idle.size(); ++tries) {
+        uint64_t line = idle[run->next_idle];
+        run->next_idle = (run->next_idle + 1) % idle.size();
+        if (!line_idle(h, line)) continue;
+        h.home.start_evict(line, 0, 1u, cycle);
+        break;
+      }
+    }
+
     Vhsb_top* top = h.tops[0];
     if (!top->m_wdat_valid || top->m_wdat_kind != 1) return;
-    for (auto& entry : h.home.ports[0].snoops) {
+    for (auto& entry : port.snoops) {
       const SnoopRec& snoop = entry.second;
       bool owed = snoop.transfer_opcode < 0 || (snoop.transfer_opcode == kSnpRespData && !snoop.data_seen);
       if (snoop.accepted && owed) {
@@ -423,7 +491,25 @@ TestConfig behind_writeback(const std::string& name, uint64_t seed) {
                 std::to_string(run->writebacks_in_change) +
                 ", cycles of write-back data on m_wdat with snoop data owed " + std::to_string(run->shared_cycles);
     if (run->writebacks_in_change == 0) h.fail("no write-back during the way disable: " + h.figure);
-    if (run->shared_cycles == 0) h.fail("write-back data never met owed snoop data on m_wdat: " + h.figure);
+    if (!run->offer_stream) {
+      if (run->shared_cycles == 0) h.fail("write-back data never met owed snoop data on m_wdat: " + h.figure);
+      return;
+    }
+    h.figure += "; snoops to untouched lines offered during the walk: " + run->walk.text() +
+                "; in the rest of the change: " + run->change_rest.text() + "; outside the change: " +
+                run->outside.text();
+    if (!run->walk.count) h.fail("no snoop was offered during the walk: " + h.figure);
+    const SnoopAnswerFigure& answers = snoop_answer_figure;
+    if (answers.late || answers.largest > kAnswerLimit)
+      h.fail("the answer checker saw a snoop answered " + std::to_string(answers.largest) +
+             " cycles after its acceptance: " + h.figure);
+    if (!run->slow_acceptance.empty()) h.fail(run->slow_acceptance + ": " + h.figure);
+
+    // the requirement, last
+    if (run->every.offer_time > kAnswerLimit)
+      h.fail_last("answered " + std::to_string(run->every.offer_time) + " cycles after its offer, a snoop to line " +
+                  hex(run->every.slowest.line) + " offered at cycle " + std::to_string(run->every.slowest.offer) +
+                  " (limit " + std::to_string(kAnswerLimit) + ")");
   };
   return config;
 }
@@ -479,11 +565,6 @@ struct ParkRun {
 void enter(ParkRun& run, ParkStage stage, uint64_t cycle) {
   run.stage = stage;
   run.stage_cycle = cycle;
-}
-
-bool line_idle(Harness& h, uint64_t line) {
-  const LineDir& entry = h.home.dir[line];
-  return entry.active < 0 && entry.waiting.empty();
 }
 
 size_t outstanding_on(Harness& h, const std::vector<uint64_t>& lines) {
@@ -693,7 +774,8 @@ std::vector<TestCase> snoop_stall_tests() {
   tests.push_back({"snoop_all_dirty", 204, [] { return all_dirty("snoop_all_dirty", 204, false); }});
   tests.push_back({"snoop_all_dirty_stretches", 205, [] { return all_dirty("snoop_all_dirty_stretches", 205, true); }});
   tests.push_back(
-      {"snoop_behind_writeback", 206, [] { return behind_writeback("snoop_behind_writeback", 206); }});
+      {"snoop_behind_writeback", 206, [] { return writeback_walk("snoop_behind_writeback", 206, false); }});
   tests.push_back({"park_full_unlock", 207, [] { return park_full_unlock("park_full_unlock", 207); }});
+  tests.push_back({"snoop_offer_walk", 208, [] { return writeback_walk("snoop_offer_walk", 208, true); }});
   return tests;
 }

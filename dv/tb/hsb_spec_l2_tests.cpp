@@ -1225,12 +1225,37 @@ TestConfig one_cycle_reset(const std::string& name, uint64_t seed) {
 }
 
 // wait of a new snoop at the port after an unlock that releases a full parking buffer, each parked
-// snoop owing data, with the outbound channels ready and no write-back in flight
+// snoop owing data, with the outbound channels ready. l2_unlock_wait measures the wait with no
+// write-back in flight. The offer tests run the same rounds and time every snoop to an unlocked line
+// from its offer to its answer, with a snoop kept at the port in the first rounds and a single snoop
+// offered near the unlock in the others, with or without a dirty victim's write-back in flight.
 
 constexpr uint64_t kUnlockWaitLimit = kGroupLines == 16 ? 29 : 15;
 constexpr int kUnlockRounds = 8;
 
+// port wait after such an unlock, without and with a write-back in flight, and the answer limit
+constexpr uint64_t kOfferWaitLimit = kGroupLines == 16 ? 33 : 17;
+constexpr uint64_t kOfferWaitLimitWriteBack = kGroupLines == 16 ? 62 : 30;
+constexpr uint64_t kAnswerLimit = 12;
+constexpr uint64_t kGoAheadLimit = 40;
+
+// The single-snoop rounds offer their snoop at these offsets from the fence done of the group, as
+// the stream rounds timed it from the acceptance of the last line's snoop. The unlock itself is not
+// seen at the ports, and the fence completes in or shortly after its cycle.
+constexpr int kStreamRounds = 4;
+constexpr int kSingleOffsets[] = {-8, -6, -4, -3, -2, -1, 0, 1, 2};
+constexpr int kOfferRounds = kStreamRounds + static_cast<int>(sizeof(kSingleOffsets) / sizeof(kSingleOffsets[0]));
+
+// a set of dirty lines of core 0 apart from the group's sets, whose next load evicts one of them
+constexpr uint64_t kVictimSet = 40;
+constexpr uint64_t kVictimBase = 0x58000 + kVictimSet;
+constexpr uint64_t kGoAheadExtra = 36;
+
+enum class UnlockVariant { PortWait, Offer, OfferWriteBack };
+
 struct UnlockRun {
+  UnlockVariant variant = UnlockVariant::PortWait;
+  int total_rounds = kUnlockRounds;
   int round = 0;
   int stage = 0;
   uint64_t stage_cycle = 0;
@@ -1254,6 +1279,29 @@ struct UnlockRun {
   uint64_t longest_any = 0;
   std::string rounds;
   std::string first_late;
+
+  // offer tests
+  SnoopOffers offers;
+  bool prepared = false;
+  uint64_t victim = 0;
+  uint64_t last_accept = 0;
+  uint64_t fence_base = 0;
+  uint64_t fence_done = 0;
+  uint64_t unlock_delay = UINT64_MAX;
+  uint64_t single_at = 0;
+  bool single_sent = false;
+  uint64_t writeback_request = 0;
+  bool writeback_at_unlock = false;
+  int writeback_rounds = 0;
+  OfferFigures round_figures;
+  OfferFigures stream_full;
+  OfferFigures single_full;
+  OfferFigures every;
+  std::string single_offsets;
+  std::string slow_acceptance;
+
+  bool offer_test() const { return variant != UnlockVariant::PortWait; }
+  bool single_round() const { return offer_test() && round >= kStreamRounds; }
 };
 
 using UnlockRunPtr = std::shared_ptr<UnlockRun>;
@@ -1262,12 +1310,34 @@ uint64_t unlock_group_line(int round, int index) {
   return 0x5d000 + static_cast<uint64_t>(round) * 0x40 + static_cast<uint64_t>(index);
 }
 
+uint64_t victim_set_line(int round, int index) {
+  return kVictimBase + static_cast<uint64_t>(round * 9 + index) * static_cast<uint64_t>(kL1Sets);
+}
+
 bool group_answered(Harness& h, const UnlockRun& run) {
   for (auto& entry : h.home.ports[0].snoops)
     if (std::find(run.group.begin(), run.group.end(), entry.second.line) != run.group.end()) return false;
   for (uint64_t line : run.group)
     if (!home_line_idle(h, line)) return false;
   return true;
+}
+
+uint64_t fences_done(const Core& core) { return core.counters.fences - core.fences_waiting.size(); }
+
+bool writeback_open(const Port& port) {
+  for (auto& entry : port.txns)
+    if (entry.second.opcode == 4) return true;
+  return false;
+}
+
+void offer_idle_snoop(Harness& h, UnlockRun& run, uint64_t cycle) {
+  for (size_t tries = 0; tries < run.idle_lines.size(); ++tries) {
+    uint64_t line = run.idle_lines[run.next_idle];
+    run.next_idle = (run.next_idle + 1) % run.idle_lines.size();
+    if (!home_line_idle(h, line)) continue;
+    h.home.start_evict(line, kSnpShared, 1u, cycle);
+    return;
+  }
 }
 
 void unlock_step(Harness& h, UnlockRunPtr run) {
@@ -1288,16 +1358,19 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
   }
 
   // from the unlock on, a snoop to a line that no block holds is kept at the port
-  if (run->streaming && port.snp.size() < 2)
-    for (size_t tries = 0; tries < run->idle_lines.size(); ++tries) {
-      uint64_t line = run->idle_lines[run->next_idle];
-      run->next_idle = (run->next_idle + 1) % run->idle_lines.size();
-      if (!home_line_idle(h, line)) continue;
-      h.home.start_evict(line, kSnpShared, 1u, cycle);
-      break;
-    }
+  if (run->streaming && port.snp.size() < 2) offer_idle_snoop(h, *run, cycle);
 
-  if (run->round >= kUnlockRounds) return;
+  // the group's fence done, and the single snoop, which the home offers in the cycle after it is sent
+  if (run->offer_test() && run->stage >= 3 && run->stage <= 4 && !run->fence_done && fences_done(core) > run->fence_base) {
+    run->fence_done = cycle;
+    run->writeback_at_unlock = writeback_open(port);
+  }
+  if (run->single_at && !run->single_sent && cycle + 1 >= run->single_at) {
+    run->single_sent = true;
+    offer_idle_snoop(h, *run, cycle);
+  }
+
+  if (run->round >= run->total_rounds) return;
   std::string text = "round " + std::to_string(run->round) + ": ";
   if (cycle - run->stage_cycle > kStageTimeout) {
     h.fail(text + "stage " + std::to_string(run->stage) + " did not finish");
@@ -1305,6 +1378,16 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
   }
   switch (run->stage) {
     case 0:
+      // the dirty set of the victim first, written and with no write-back left
+      if (run->variant == UnlockVariant::OfferWriteBack && !run->prepared) {
+        for (int k = 0; k < kL1Ways; ++k) core.inject.push_back(store(victim_set_line(run->round, k) << 6, 3, h.rng.next()));
+        core.inject.push_back(fence());
+        run->stage = 6;
+        run->stage_cycle = cycle;
+        return;
+      }
+      run->prepared = false;
+
       // one group of every line, in rank order, whose last lock waits for a held grant
       run->group.clear();
       for (int k = 0; k < kGroupLines; ++k) run->group.push_back(unlock_group_line(run->round, k));
@@ -1312,8 +1395,28 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       run->last_request = 0;
       for (uint64_t line : run->group) core.inject.push_back(store(line << 6, 3, h.rng.next()));
       core.inject.push_back(store((run->group.front() << 6) + 8, 3, h.rng.next()));
+      if (run->variant == UnlockVariant::OfferWriteBack) {
+        run->victim = victim_set_line(run->round, kL1Ways);
+        h.home.config.held_grant_lines.insert(run->victim);
+        core.inject.push_back(load(run->victim << 6));
+      }
       core.inject.push_back(fence());
+      run->fence_base = fences_done(core);
+      run->fence_done = 0;
+      run->last_accept = 0;
+      run->single_at = 0;
+      run->single_sent = false;
+      run->writeback_request = 0;
+      run->writeback_at_unlock = false;
+      run->round_figures = OfferFigures();
       run->stage = 1;
+      run->stage_cycle = cycle;
+      return;
+
+    case 6:
+      if (!core_quiet(h, 0) || !port.txns.empty()) return;
+      run->prepared = true;
+      run->stage = 0;
       run->stage_cycle = cycle;
       return;
 
@@ -1334,6 +1437,7 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       uint64_t parked = snoop_answer_figure.parked - run->parked_base;
       if (parked + 1 < run->group.size() || cycle < run->stage_cycle + 10) return;
       h.home.config.held_grant_lines.erase(run->group.back());
+      if (run->victim) h.home.config.held_grant_lines.erase(run->victim);
       run->release_cycle = cycle;
       run->round_wait = 0;
       run->first_replay = 0;
@@ -1351,13 +1455,20 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
         if (entry.second.line == run->group.back() && entry.second.accepted) last_accepted = true;
       if (!last_accepted && home_line_idle(h, run->group.back())) last_accepted = true;
       if (!last_accepted) return;
-      run->streaming = true;
+      run->last_accept = cycle;
+      if (run->single_round()) {
+        int index = run->round - kStreamRounds;
+        run->single_at = static_cast<uint64_t>(static_cast<int64_t>(cycle + run->unlock_delay) + kSingleOffsets[index]);
+      } else {
+        run->streaming = true;
+      }
       run->stage = 4;
       return;
     }
 
     case 4:
       if (!group_answered(h, *run) || !core_quiet(h, 0)) return;
+      if (run->offer_test() && (!run->fence_done || (run->single_at && !run->single_sent))) return;
       run->streaming = false;
       run->stage = 5;
       run->stage_cycle = cycle;
@@ -1384,23 +1495,54 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       if (full && run->round_wait > kUnlockWaitLimit && run->first_late.empty())
         run->first_late = text + "a snoop waited " + std::to_string(run->round_wait) +
                           " cycles at the port after an unlock of " + std::to_string(parked) + " parked snoops";
+      if (run->offer_test()) {
+        const OfferFigures& figures = run->round_figures;
+        if (!run->single_round()) run->unlock_delay = std::min(run->unlock_delay, run->fence_done - run->last_accept);
+        if (full) (run->single_round() ? run->single_full : run->stream_full).merge(figures);
+        if (run->writeback_at_unlock) run->writeback_rounds++;
+        std::string offset;
+        if (run->single_round() && figures.count) {
+          int64_t at = static_cast<int64_t>(figures.slowest.offer) - static_cast<int64_t>(run->fence_done);
+          offset = ", offered " + std::to_string(at) + " from the fence done";
+          run->single_offsets += (run->single_offsets.empty() ? "" : " ") + std::to_string(at);
+        }
+        h.note(text + std::to_string(parked) + " parked, " + (run->single_round() ? "one snoop" : "snoops kept at the port") +
+               offset + ", fence done " + std::to_string(run->fence_done - run->last_accept) +
+               " cycles after the last line's snoop was accepted, write-back in flight at the fence done " +
+               (run->writeback_at_unlock ? "yes" : "no") +
+               (run->writeback_request ? " (WriteBack accepted " +
+                                             std::to_string(static_cast<int64_t>(run->writeback_request) -
+                                                            static_cast<int64_t>(run->fence_done)) +
+                                             " from it)"
+                                       : "") +
+               "; " + figures.text());
+      }
       run->round++;
       run->stage = 0;
       run->stage_cycle = cycle;
-      if (run->round == kUnlockRounds) h.stop_stimulus = true;
+      if (run->round == run->total_rounds) h.stop_stimulus = true;
       return;
     }
   }
 }
 
-TestConfig unlock_wait(const std::string& name, uint64_t seed) {
+TestConfig unlock_rounds(const std::string& name, uint64_t seed, UnlockVariant variant) {
   TestConfig config = base(name, seed, 60000);
   config.active_cores = 0x1;
   auto run = std::make_shared<UnlockRun>();
+  run->variant = variant;
+  if (run->offer_test()) {
+    run->total_rounds = kOfferRounds;
+    config.stimulus_cycles = 120000;
+    config.max_cycles = config.stimulus_cycles * 6 + 60000;
+  }
   config.setup = [run](Harness& h) {
     std::vector<uint64_t> lines;
-    for (int round = 0; round < kUnlockRounds; ++round)
+    for (int round = 0; round < run->total_rounds; ++round)
       for (int k = 0; k < kGroupLines; ++k) lines.push_back(unlock_group_line(round, k));
+    if (run->variant == UnlockVariant::OfferWriteBack)
+      for (int round = 0; round < run->total_rounds; ++round)
+        for (int k = 0; k <= kL1Ways; ++k) lines.push_back(victim_set_line(round, k));
     add_private(h, 0, lines);
     for (uint64_t i = 0; i < 64; ++i) run->idle_lines.push_back(0x7c000 + i);
     h.home.config.min_latency = 1;
@@ -1409,9 +1551,12 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
     h.home.config.req_ready = 1.0;
     h.home.config.srsp_ready = 1.0;
     h.home.config.wdat_ready = 1.0;
-    h.home.on_request = [run](int core, int, uint64_t line, uint64_t cycle) {
+    if (run->variant == UnlockVariant::OfferWriteBack) h.home.config.goahead_extra = kGoAheadExtra;
+    h.home.on_request = [run](int core, int opcode, uint64_t line, uint64_t cycle) {
       if (core == 0 && !run->group.empty() && line == run->group.back() && !run->last_request)
         run->last_request = cycle;
+      if (core == 0 && opcode == 4 && run->stage >= 3 && run->stage <= 4 && !run->writeback_request)
+        run->writeback_request = cycle;
     };
     h.home.on_snoop_response = [run](int core, const SnoopRec& snoop, int, int, uint64_t cycle) {
       if (core != 0 || run->stage < 3) return;
@@ -1422,23 +1567,74 @@ TestConfig unlock_wait(const std::string& name, uint64_t seed) {
         run->new_snoops.push_back({snoop.accept_cycle, cycle});
       }
     };
+
+    // every snoop to a line that no block holds is measured
+    run->offers.on_answer = [run](const OfferedSnoop& snoop) {
+      if (std::find(run->idle_lines.begin(), run->idle_lines.end(), snoop.line) == run->idle_lines.end()) return;
+      run->every.add(snoop);
+      run->round_figures.add(snoop);
+      if (snoop.accept_time() > kAnswerLimit && run->slow_acceptance.empty())
+        run->slow_acceptance = "snoop to line " + hex(snoop.line) + " accepted at cycle " + std::to_string(snoop.accept) +
+                               " was answered " + std::to_string(snoop.accept_time()) + " cycles later";
+    };
   };
+  if (run->offer_test())
+    config.port_sample = [run](Harness& h, int block) {
+      if (block == 0) run->offers.sample(h.tops[0], h.cycle);
+    };
   config.every_cycle = [run](Harness& h, uint64_t) { unlock_step(h, run); };
+  if (!run->offer_test()) {
+    config.finish = [run](Harness& h) {
+      h.figure = "rounds with every slot parked " + std::to_string(run->full_rounds) + " of " +
+                 std::to_string(kUnlockRounds) + ", longest wait at the port after such an unlock " +
+                 std::to_string(run->longest_full) + " cycles (limit " + std::to_string(kUnlockWaitLimit) +
+                 "), over every round " + std::to_string(run->longest_any) + ", new snoops accepted after the first " +
+                 "replayed answer " + std::to_string(run->after_replays) + "; rounds: " + run->rounds;
+      if (run->round != kUnlockRounds) h.fail("not every round ran: " + h.figure);
+      if (h.home.cancelled_writebacks || h.cover["request opcode 4"])
+        h.fail("a write-back was in flight, so the limit does not apply: " + h.figure);
+      if (run->full_rounds == 0) h.fail("no unlock released a full parking buffer: " + h.figure);
+      if (run->after_replays == 0) h.fail("no snoop was accepted while replays were answered: " + h.figure);
+      if (run->passed_replays)
+        h.fail(std::to_string(run->passed_replays) +
+               " snoops accepted after the first replayed answer were answered before the last one: " + h.figure);
+      if (!run->first_late.empty()) h.fail(run->first_late + ", past the limit: " + h.figure);
+    };
+    return config;
+  }
+
   config.finish = [run](Harness& h) {
-    h.figure = "rounds with every slot parked " + std::to_string(run->full_rounds) + " of " +
-               std::to_string(kUnlockRounds) + ", longest wait at the port after such an unlock " +
-               std::to_string(run->longest_full) + " cycles (limit " + std::to_string(kUnlockWaitLimit) +
-               "), over every round " + std::to_string(run->longest_any) + ", new snoops accepted after the first " +
-               "replayed answer " + std::to_string(run->after_replays) + "; rounds: " + run->rounds;
-    if (run->round != kUnlockRounds) h.fail("not every round ran: " + h.figure);
-    if (h.home.cancelled_writebacks || h.cover["request opcode 4"])
+    bool writeback = run->variant == UnlockVariant::OfferWriteBack;
+    uint64_t limit = writeback ? kOfferWaitLimitWriteBack : kOfferWaitLimit;
+    uint64_t go_ahead = h.home.ports[0].max_go_ahead;
+    h.figure = "rounds " + std::to_string(run->round) + ", with every slot parked " + std::to_string(run->full_rounds) +
+               ", with a write-back in flight at the fence done " + std::to_string(run->writeback_rounds) +
+               "; snoops kept at the port after a full unlock: " + run->stream_full.text() +
+               "; one snoop near a full unlock (offsets from the fence done " + run->single_offsets +
+               "): " + run->single_full.text() + "; every snoop to an unlocked line: " + run->every.text() +
+               "; port wait limit " + std::to_string(limit) + ", largest go-ahead " + std::to_string(go_ahead) + " cycles";
+    if (run->round != run->total_rounds) h.fail("not every round ran: " + h.figure);
+    if (!writeback && (h.home.cancelled_writebacks || h.cover["request opcode 4"]))
       h.fail("a write-back was in flight, so the limit does not apply: " + h.figure);
+    if (writeback && run->writeback_rounds == 0) h.fail("no write-back was in flight at an unlock: " + h.figure);
+    if (writeback && go_ahead > kGoAheadLimit) h.fail("the home node held a go-ahead past its bound: " + h.figure);
     if (run->full_rounds == 0) h.fail("no unlock released a full parking buffer: " + h.figure);
-    if (run->after_replays == 0) h.fail("no snoop was accepted while replays were answered: " + h.figure);
-    if (run->passed_replays)
-      h.fail(std::to_string(run->passed_replays) +
-             " snoops accepted after the first replayed answer were answered before the last one: " + h.figure);
-    if (!run->first_late.empty()) h.fail(run->first_late + ", past the limit: " + h.figure);
+    if (!run->stream_full.count || !run->single_full.count) h.fail("a kind of round measured no snoop: " + h.figure);
+    const SnoopAnswerFigure& answers = snoop_answer_figure;
+    if (answers.late || answers.largest > kAnswerLimit)
+      h.fail("the answer checker saw a snoop answered " + std::to_string(answers.largest) +
+             " cycles after its acceptance: " + h.figure);
+    if (!run->slow_acceptance.empty()) h.fail(run->slow_acceptance + ": " + h.figure);
+    uint64_t wait = std::max(run->stream_full.port_wait, run->single_full.port_wait);
+    if (wait > limit)
+      h.fail("a snoop waited " + std::to_string(wait) + " cycles at the port after an unlock of a full parking " +
+             "buffer, limit " + std::to_string(limit) + ": " + h.figure);
+
+    // the requirement, last
+    if (run->every.offer_time > kAnswerLimit)
+      h.fail_last("answered " + std::to_string(run->every.offer_time) + " cycles after its offer, a snoop to line " +
+                  hex(run->every.slowest.line) + " offered at cycle " + std::to_string(run->every.slowest.offer) +
+                  " (limit " + std::to_string(kAnswerLimit) + ")");
   };
   return config;
 }
@@ -1886,11 +2082,15 @@ std::vector<TestCase> spec_l2_tests() {
   tests.push_back({"l2_snoop_accept_rate", 304, [] { return snoop_accept_rate("l2_snoop_accept_rate", 304); }});
   tests.push_back({"l2_ready_inputs", 305, [] { return ready_rules("l2_ready_inputs", 305); }});
   tests.push_back({"reset_one_cycle", 306, [] { return one_cycle_reset("reset_one_cycle", 306); }});
-  tests.push_back({"l2_unlock_wait", 307, [] { return unlock_wait("l2_unlock_wait", 307); }});
+  tests.push_back({"l2_unlock_wait", 307, [] { return unlock_rounds("l2_unlock_wait", 307, UnlockVariant::PortWait); }});
   tests.push_back({"l2_compack_pass", 308, [] { return compack_pass("l2_compack_pass", 308); }});
   tests.push_back({"l2_eviction_notices", 309, [] { return eviction_notices("l2_eviction_notices", 309); }});
   tests.push_back(
       {"l2_snoop_writeback_buffer", 310, [] { return snoop_writeback_buffer("l2_snoop_writeback_buffer", 310); }});
   tests.push_back({"reset_open_duty", 311, [] { return reset_open_duty("reset_open_duty", 311); }});
+  tests.push_back(
+      {"snoop_offer_unlock", 312, [] { return unlock_rounds("snoop_offer_unlock", 312, UnlockVariant::Offer); }});
+  tests.push_back({"snoop_offer_unlock_wb", 313,
+                   [] { return unlock_rounds("snoop_offer_unlock_wb", 313, UnlockVariant::OfferWriteBack); }});
   return tests;
 }

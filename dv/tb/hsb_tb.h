@@ -232,6 +232,8 @@ struct HomeConfig {
   int shared_grant_core = -1;
   int shared_grant_unique = 0;
   int shared_grant_prefetch = 0;
+  // every write-back go-ahead leaves this many cycles late
+  uint64_t goahead_extra = 0;
 };
 
 struct BlockTxn {
@@ -694,6 +696,53 @@ struct SnoopAnswerFigure {
   uint64_t late = 0;
 };
 extern SnoopAnswerFigure snoop_answer_figure;
+
+// one snoop seen at a block's pins, from its offer (first cycle of m_snp_valid with it) to its answer.
+// The refused-transfer cycles that the answer time leaves out are counted twice, from the offer and
+// from the acceptance, each in two counts that the response opcode chooses between, as the answer
+// checker does.
+struct OfferedSnoop {
+  int id = -1;
+  uint64_t line = 0;
+  uint64_t offer = 0;
+  uint64_t accept = 0;
+  bool accepted = false;
+  bool responded = false;
+  int opcode = -1;
+  uint64_t response = 0;
+  bool last_beat = false;
+  uint64_t last = 0;
+  uint64_t answer = 0;
+  std::array<uint64_t, 2> left_out_offer{};
+  std::array<uint64_t, 2> left_out_accept{};
+
+  uint64_t port_wait() const { return accept - offer; }
+  uint64_t offer_time() const { return answer - offer - left_out_offer[opcode == 1]; }
+  uint64_t accept_time() const { return answer - accept - left_out_accept[opcode == 1]; }
+};
+
+class SnoopOffers {
+ public:
+  std::function<void(const OfferedSnoop&)> on_answer;
+  void sample(const Vhsb_top* top, uint64_t cycle);
+  size_t open() const { return snoops.size(); }
+
+ private:
+  std::map<int, OfferedSnoop> snoops;
+};
+
+// worst figures over a set of answered snoops
+struct OfferFigures {
+  uint64_t count = 0;
+  uint64_t offer_time = 0;
+  uint64_t port_wait = 0;
+  uint64_t accept_time = 0;
+  OfferedSnoop slowest;
+
+  void add(const OfferedSnoop& snoop);
+  void merge(const OfferFigures& other);
+  std::string text() const;
+};
 
 // plusargs for the per-test contexts
 struct CommandLine {
