@@ -2027,9 +2027,9 @@ tests alone (``hsb_tb`` with the test names) after the first ``make test``.
      - 10
 
 In its bursts ``snoop_all_dirty`` reaches 49 to 55 accepted snoops per 100
-port cycles. In ``snoop_behind_writeback`` the way disable took 930 cycles
-(large) and 440 (small), with 169 and 83 WriteBacks, and write-back data was
-on ``m_wdat`` while snoop data was owed in 768 and 468 cycles.
+port cycles. In ``snoop_behind_writeback`` the way disable took 768 cycles
+(large) and 426 (small), with 163 and 82 WriteBacks, and write-back data was
+on ``m_wdat`` while snoop data was owed in 804 and 424 cycles.
 ``park_full_unlock`` filled every parking slot in 6 of its 6 rounds on the
 large build and 4 of 6 on the small one. Its longest wait at the port after
 an unlock was 33 cycles (limit 62) and 14 cycles (limit 30), the last replay
