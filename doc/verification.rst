@@ -2243,8 +2243,8 @@ macros included. Conversion is the wall-clock time that Verilator reports in
 the model and the testbench follows it. Run time is wall-clock for the test
 step alone. Every figure comes from the build and test steps of ``make
 netlist-test NETLIST_UNIT=<unit>`` on a machine shared with other builds,
-and every row is a run of the present RTL. The runs of hsb_cfg, hsb_snp,
-hsb_mshr and hsb_l1 were not timed.
+and every row is a run of the present RTL. The runs of hsb_cfg, hsb_snp and
+hsb_l1 were not timed.
 
 .. list-table::
    :header-rows: 1
@@ -2299,11 +2299,11 @@ hsb_mshr and hsb_l1 were not timed.
      - pass
    * - ``hsb_mshr``
      - present
-     - 95,154
-     - 235 s
-     - 305 s
+     - 95,559
+     - 294 s
+     - 220 s
      - 11,432
-     - not timed
+     - 6 s
      - pass
    * - ``hsb_l1``
      - present
@@ -2409,15 +2409,15 @@ takes about a quarter of an hour.
      - peak memory
    * - ``make synth SYN_BUILD=small``
      - present
-     - 426,374
+     - 426,242
      - no negative slack (431.8 ps setup at WC, 27.3 ps hold at BC)
-     - 9 min (sum of the flow's step times)
-     - 1.4 GB
+     - 10 min 30 s wall-clock
+     - 1.3 GB
    * - ``make netlist-reset``
      - present
-     - 426,374
+     - 426,242
      - pass
-     - 1 min 52 s (60 s Icarus compile, 52 s simulation)
+     - 1 min 31 s
      - not measured
    * - ``make netlist-reset``
      - before the grant-state error of hsb_mshr

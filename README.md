@@ -172,8 +172,11 @@ requirements of the block.
 | the same, worst over the random stress tests, outbound ready 70 percent within the write-back budget / 50 percent without a bound | at most 2,000 in the first | 2,820 (missed, see known issues) / 1,912 | 1,488 / 1,266 |
 | the same, the failing seeds of the seed sweep kept as tests (`*_seed_*`), stress tests / `reconfig_time_1` | at most 2,000 | 3,048 / 2,380 (missed) | 2,180 (missed) / 810 |
 | cycles from a store's commit to the completion of the next fence, worst over the same stress tests, same two conditions | none | 5,053 / 3,815 | 2,465 / 3,432 |
-| largest answer time of a snoop to an unlocked line, cycles, over every top-level test, outbound channels ready or not | at most 12 | 12 | 12 |
-| the same, among snoops whose outbound channels stayed ready | at most 12 | 12 | 11 |
+| cycles from the offer of a snoop to an unlocked line to its answer, offered from the unlock of a full parking buffer, no write-back in flight (`snoop_offer_unlock`) | at most 12 | 35 (missed, see known issues) | 19 (missed) |
+| the same, a write-back in flight at the unlock (`snoop_offer_unlock_wb`) | at most 12 | 56 (missed) | 32 (missed) |
+| the same, offered one at a time during a way walk (`snoop_offer_walk`) | at most 12 | 9 | 9 |
+| largest answer time of a snoop to an unlocked line counted from its acceptance, cycles, over every top-level test, outbound channels ready or not | at most 12 from the offer | 12 | 12 |
+| the same, among snoops whose outbound channels stayed ready | at most 12 from the offer | 12 | 11 |
 | snoops measured of those accepted, over every top-level test | none | 1,058,643 of 1,078,682 | 929,860 of 945,935 |
 
 The seed sweep of the verification chapter ran the random and stress tests
@@ -258,34 +261,28 @@ config, with the default parameters of the unit, which are those of the large
 build. `syn/report.py` prints the figures and fails on a missing or
 unreadable report or on negative slack.
 
-The table gives the whole block as measured by `make synth`, with each
-unit's cells, area and the worst path that ends in it, on the present RTL
-except for the grant-state error of hsb_mshr and the id padding of
-hsb_mshr_wb, which came later and have not been synthesized with the whole
-block. hsb_mshr of the present RTL alone (`make synth SYN_UNIT=mshr`, port
-delays in place of its neighbours) has 135,116 cells and 18,046 square
-micrometres, with setup slack of 382.2 ps at WC and 1,008.3 ps at BC and
-hold slack of 56.9 and 43.2 ps.
+The table gives the whole block as measured by `make synth` on the present
+RTL, with each unit's cells, area and the worst path that ends in it.
 Slack is in picoseconds, area in square micrometres including the macros.
-The whole target took about 44 minutes wall-clock (31 minutes of it in ABC)
-on a machine shared with a layout run and the tests.
+The whole target took about 20 minutes wall-clock (18 minutes of it in the
+Yosys and ABC step) on a machine shared with the tests.
 
 | unit | cells | area | setup WC | setup BC | hold WC | hold BC |
 |---|---|---|---|---|---|---|
-| hsb_sq | 106,250 | 12,907 | 1,037.9 | 1,529.1 | 59.5 | 48.7 |
+| hsb_sq | 107,147 | 12,966 | 1,011.8 | 1,515.4 | 59.5 | 48.7 |
 | hsb_sb | 412,835 | 46,471 | 673.0 | 1,536.0 | 101.6 | 49.9 |
 | hsb_grp | 46,975 | 5,023 | 274.7 | 1,428.2 | 98.0 | 48.9 |
 | hsb_fwd | 3,851 | 512 | 1,234.3 | 1,818.7 | 32.6 | 36.7 |
-| hsb_l1 | 117,515 | 41,886 | 306.4 | 1,372.9 | 57.3 | 16.5 |
-| hsb_mshr | 134,282 | 17,992 | 249.6 | 1,411.0 | 69.1 | 45.3 |
+| hsb_l1 | 117,320 | 41,873 | 457.5 | 1,449.3 | 57.3 | 16.5 |
+| hsb_mshr | 134,339 | 17,976 | 249.6 | 1,411.0 | 79.1 | 45.3 |
 | hsb_snp | 9,183 | 1,241 | 1,241.2 | 1,778.1 | 61.6 | 37.2 |
 | hsb_cfg | 1,930 | 258 | 498.9 | 1,516.4 | 65.5 | 47.7 |
 | hsb_top | 32 | 3 | 1,074.5 | 1,323.2 | 87.8 | 43.2 |
-| total | 832,853 | 126,292 | 249.6 | 1,323.2 | 32.6 | 16.5 |
+| total | 833,612 | 126,323 | 249.6 | 1,323.2 | 32.6 | 16.5 |
 
 Against the RTL before the overlapped walk and the snoop acceptance rule
-(852,054 cells), hsb_mshr lost 25,294 cells with its outbound queue of six
-lines instead of twelve, and hsb_l1 gained 8,553 with the overlapped walk
+(852,054 cells), hsb_mshr lost 25,237 cells with its outbound queue of six
+lines instead of twelve, and hsb_l1 gained 8,358 with the overlapped walk
 and its guards. The block meets 400 MHz at both corners before placement. The first run of
 the whole block missed it by 774.1 ps at the slow corner. Every failing path
 started at `cfg_walk_way`, which the area script buffered inside hsb_l1_walk
@@ -384,7 +381,7 @@ same log at gate level as the RTL of the small build with the same seed.
 | hsb_snp | present | 5,754 | not timed | `dr2_park_full` | 13,700 | pass |
 | hsb_grp | present | 25,201 | 54 s | `random_mixed_2` | 13,220 | pass |
 | hsb_sq | present | 34,596 | 99 s | `random_mixed_1` | 13,005 | pass |
-| hsb_mshr | present | 95,154 | 235 s | `fill_no_wb_buffer` | 11,432 | pass |
+| hsb_mshr | present | 95,559 | 294 s | `fill_no_wb_buffer` | 11,432 | pass |
 | hsb_l1 | present | 79,966 | not timed | `way_disable_locked` | 3,352 | pass |
 | hsb_sb | present | 186,190 | 867 s | `abc_pattern` | 10,555 | pass |
 
@@ -396,8 +393,8 @@ passes: after reset every valid and ready of the core, L2 and snoop ports,
 
 | target | RTL | cells | result | wall-clock | peak memory |
 |---|---|---|---|---|---|
-| `make synth SYN_BUILD=small` | present | 426,374 | no negative slack | 9 min | 1.4 GB |
-| `make netlist-reset` | present | 426,374 | pass | 1 min 52 s | not measured |
+| `make synth SYN_BUILD=small` | present | 426,242 | no negative slack | 10 min 30 s | 1.3 GB |
+| `make netlist-reset` | present | 426,242 | pass | 1 min 31 s | not measured |
 
 ## Known issues
 
@@ -425,6 +422,24 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   of 10 for new snoops, which brought the three tests to 1,670, 1,844 and
   1,832 cycles but took `reconfig_time_3` to 2,258 and `stress_reset_1` to
   2,488, so it was not taken. The cause within the drain is not found.
+- The 12-cycle snoop answer is met only when it is counted from the
+  acceptance of a snoop, not from its offer at the port, so parked snoops do
+  delay snoops to other lines. After an unlock that releases a full parking
+  buffer, `m_snp_ready` stays low while the parked snoops replay, so that the
+  parking buffer empties under any snoop traffic. A snoop to an unlocked line
+  offered then was answered 35 cycles after its offer on the large build and
+  19 on the small one (`snoop_offer_unlock`, waits at the port of 31 and 15),
+  and 56 and 32 cycles with a write-back in flight (`snoop_offer_unlock_wb`,
+  waits of 52 and 28), because the rule then accepts one snoop in four
+  cycles. Both tests are known failures for this figure only. During a way
+  walk a snoop offered one at a time was answered within 9 cycles of its
+  offer (`snoop_offer_walk`, wait 4, both builds), but the walk keeps
+  write-backs in flight, so the block accepts one snoop in four cycles
+  through a change against three in six otherwise, and the L2 side sees the
+  lower rate while a way is disabled. Meeting the figure from the offer
+  would need an acceptance rule that keeps room for the replays and the
+  write-back beats at all times, which lowers the rate at which every snoop
+  is accepted.
 - Two seeds of the sweep fail a cover demand of the test, not a design
   check, on the small build, and are known failures of the testbench: in
   `stress_reset_2` on seed 1016 a reset abandons the only way enable, so no
@@ -492,14 +507,9 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   measured registers and was searched over every pattern of snoops in the
   nine cycles before the unlock; the model is not a proof and is not part of
   the project. The same model reaches 57 and 33 cycles with a write-back in
-  flight, where the specification gives 62 and 30, so the small build's
-  figure may be low; no test measures an unlock with a write-back in flight
-  (`park_full_unlock` measured 33 and 14 without one).
-- While a write-back is in flight the rule accepts one snoop in four cycles,
-  and the way walk keeps write-backs in flight through a change, so the
-  block takes snoops more slowly during a walk. The rule is the same with
-  and without a change, and every accepted snoop is answered within the
-  limit, but the L2 side sees the lower rate while a way is disabled.
+  flight, where the specification gives 62 and 30. `snoop_offer_unlock_wb`
+  measured 52 and 28 cycles with one, and `park_full_unlock` 33 and 14
+  without one.
 - A data grant onto a dirty or locked line is shown unreachable (proof of
   one transaction per line, assertion on every top-level test), so its path
   in hsb_l1 is kept as a protocol-error path, proved by the `l1_keep` proof.
