@@ -253,7 +253,9 @@ whose covering test is a known failure says so.
        replays go first. The interface specification states the longest
        wait of a new snoop at the port.
      - top-level ``park_full_unlock``, which measures the wait at the port
-       and the start of the next lock phase
+       and the start of the next lock phase, and ``snoop_offer_unlock`` and
+       ``snoop_offer_unlock_wb``, which time a new snoop from its offer and
+       are known failures against the 12 cycles of the requirement
    * - DR23
      - If any refused transfer were left out of the answer, a block that
        holds back a clean response while the L2 side refuses write-back
