@@ -171,7 +171,9 @@ FOUR_LINES := -e 's/^  LINES: 3;/  LINES: 4;/' -e 's/^  FILTER_WAYS: 1;/  FILTER
 DIRTY_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  LINES: 3;/  LINES: 5;/' \
 	-e 's/^  FILTER_WAYS: 1;/  FILTER_WAYS: 3;/' -e 's/^  BUDGET: 1;/  BUDGET: 2;/' \
 	-e 's/^  LOAD_LINES: 1;/  LOAD_LINES: 5;/' -e 's/^  GROUPS: true;/  GROUPS: false;/' \
-	-e 's/^  EVICTIONS: false;/  EVICTIONS: true;/' -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/'
+	-e 's/^  EVICTIONS: false;/  EVICTIONS: true;/' -e 's/^  DIRTY_LINES: 0;/  DIRTY_LINES: 4;/'
+TAKEN_START := -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  EVICTIONS: false;/  EVICTIONS: true;/' \
+	-e 's/^  DIRTY_LINES: 0;/  DIRTY_LINES: 1;/'
 WALK_START := -e 's/^  DIRTY_START: false;/  DIRTY_START: true;/' \
 	-e 's/^  GROUPS: true;/  GROUPS: false;/'
 NO_LIVENESS := -e '/^liveness/,$$d'
@@ -189,6 +191,9 @@ model:
 	$(call model_pass,protocol_dirty,hsb_protocol.m,$(DIRTY_START))
 	$(call model_fail,protocol_dirty_old,hsb_protocol.m,$(DIRTY_START) \
 		-e 's/^  FILL_WAITS_FOR_BUFFER: false;/  FILL_WAITS_FOR_BUFFER: true;/',deadlock)
+	$(call model_pass,protocol_taken,hsb_protocol.m,$(TAKEN_START))
+	$(call model_fail,protocol_taken_old,hsb_protocol.m,$(TAKEN_START) \
+		-e 's/^  BUFFER_ANSWERS_EVERY_SNOOP: false;/  BUFFER_ANSWERS_EVERY_SNOOP: true;/',memory stale with no dirty copy)
 	$(call model_fail,protocol_cap,hsb_protocol.m,$(FOUR_LINES) -e 's/^  CORES: 3;/  CORES: 2;/' \
 		-e 's/^  CAP_COUNTS_FILTER_WAYS: false;/  CAP_COUNTS_FILTER_WAYS: true;/',deadlock)
 	$(call model_pass,maint,hsb_maint.m,$(NO_LIVENESS))

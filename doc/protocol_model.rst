@@ -53,6 +53,11 @@ rules rest on analysis and on the hand runs given below.
      - true: the fill picks its victim by replacement alone and waits outside
        the pipeline for a free buffer when the victim is dirty
    * - message
+     - ``BUFFER_ANSWERS_EVERY_SNOOP``
+     - false: a write-back buffer answers a snoop with its data only until a
+       snoop has taken that data, and later snoops as for a line not present
+     - true: it answers every snoop before the go-ahead with its data
+   * - message
      - ``CAP_COUNTS_FILTER_WAYS``
      - false: the rank modulus is at most the number of filter sets
      - true: the modulus is filter sets times filter ways
@@ -132,15 +137,19 @@ Each block has a one-set, two-way cache with MESI state, a lock bit, a pin bit
 and a current-data bit per way, one ordinary MSHR for load misses and
 prefetches, the reserved MSHR for the ordered ReadUnique and Upgrade, an
 ordinary and a reserved write-back buffer, and a parking buffer with one slot
-per line of a group. A group is two lines of different rank, chosen freely
-among the legal pairs. The group sequencer prefetches (ReadUniquePrefetch, at
-most once per line, not retried after a Nack), waits for an empty parking
-buffer, locks in ascending rank, fails a lock on a line held in S (pinning the
-way) or not held, sends the ordered request, installs the fill locked, writes
-the two lines one at a time and then clears every lock at once. A load miss
-may be sent in any phase of the block's own group and for a line that the
-block already holds, because the tag lookup and the request are not one
-atomic step in the block.
+per line of a group. A write-back buffer records whether a snoop has taken its
+data. A snoop that finds the line waiting for the go-ahead in a buffer whose
+data is not taken is answered SnpRespData I from the buffer, and the
+write-back data then goes out cancelled. After that the block holds nothing of
+the line, so a later snoop is answered SnpResp I without data. A group is two
+lines of different rank, chosen freely among the legal pairs. The group
+sequencer prefetches (ReadUniquePrefetch, at most once per line, not retried
+after a Nack), waits for an empty parking buffer, locks in ascending rank,
+fails a lock on a line held in S (pinning the way) or not held, sends the
+ordered request, installs the fill locked, writes the two lines one at a time
+and then clears every lock at once. A load miss may be sent in any phase of
+the block's own group and for a line that the block already holds, because the
+tag lookup and the request are not one atomic step in the block.
 
 The home node serializes each line, keeps requests waiting while the line is
 busy, snoops every other holder that its filter records, forwards a SnpNack as
@@ -152,7 +161,10 @@ presence per core. Clean evictions are silent, so the filter may record a
 holder that has dropped the line. A request for a line without a filter entry
 in a full filter set waits while the home back-invalidates one entry of that
 set (SnpUnique to every recorded holder), one back-invalidation per set at a
-time.
+time. While it snoops for a line, the home may also snoop a block that it
+records as I, when that block has a write-back of the line waiting for the
+go-ahead. It takes the data of every SnpRespData, from a cache or a
+write-back buffer, as the line's value.
 
 Each snoop, grant, go-ahead and request is a separate step, so every order in
 which they can meet at a block is explored. A snoop response and the CompAck
@@ -194,6 +206,13 @@ overflow.
      - 2 load misses to any line, no groups, dirty evictions by traffic to
        other sets at any time
      - one block holds lines 0 and 1 in M, the other lines 2 and 3
+   * - taken buffer
+     - 2
+     - 3 (0, 2, 1)
+     - 2 sets, 1 way
+     - 1 (a group, or a load miss to address 0), dirty evictions by traffic
+       to other sets at any time
+     - one block holds line 0 in M
    * - wrong cap
      - 2
      - 4 (0, 2, 1, 4)
@@ -207,16 +226,28 @@ overflow.
      - 1 (a group, or a load miss to address 0)
      - empty
 
-The rank modulus is 2 (the number of filter sets) in the main, race and
-dirty-start configurations, and 4 in the wrong cap and four-rank
-configurations. In the main configuration, lines 0 and 2 have
-rank 0 and share filter set 0, which has one way, so a request for one of
-them while the other has a filter entry waits for a back-invalidation. The
-dirty start stands for earlier groups that left dirty lines behind. Reaching
-that state through groups would need three operations per block, which is far
-past the time budget. Dirty evictions by traffic to other sets
-(``EVICTIONS``) are allowed only in the dirty-start configurations, so
+The rank modulus is 2 (the number of filter sets) in the main, race,
+dirty-start and taken-buffer configurations, and 4 in the wrong cap and
+four-rank configurations. In the main configuration, lines 0 and 2 have rank 0
+and share filter set 0, which has one way, so a request for one of them while
+the other has a filter entry waits for a back-invalidation. The dirty start
+stands for earlier groups that left dirty lines behind. Reaching that state
+through groups would need three operations per block, which is far past the
+time budget. Dirty evictions by traffic to other sets (``EVICTIONS``) are
+allowed only in the dirty-start and taken-buffer configurations, so
 write-backs and their races with snoops are checked there, with two blocks.
+
+The dirty-start configuration has no groups, so no line is written there and
+the data in a write-back buffer is never older than the line. The
+taken-buffer configuration adds the operations of the main configuration to
+one dirty line. One block can evict line 0, the other block can take the
+buffer's data with its prefetch or ordered request and write the line in its
+group, and all of this can happen before the go-ahead. Filter set 0 has one
+way, so a request for line 1 (address 2) back-invalidates line 0, and the
+home may then snoop both blocks for it. With the four dirty lines of the
+dirty start, groups and two operations per block (no load misses), the
+search had passed 46 million states when it was stopped after 30 minutes, so
+the configuration keeps one operation per block and one dirty line.
 
 The four-rank configuration has the three blocks, two-line groups and four
 ranks of the requirements. Its filter of four sets and one way is the
@@ -238,13 +269,15 @@ Properties
    * - property
      - how it is checked
    * - single writer
-     - at most one owner (E, M or an uncancelled write-back buffer) per line,
-       and no shared copy beside it
+     - at most one owner (E, M or a write-back buffer whose data no snoop has
+       taken) per line, and no shared copy beside it
    * - data value
      - a write marks every other copy of the line (memory, caches, buffers,
        grants in flight) stale; every cached copy, every grant installed,
-       every snoop answer and every write-back must carry current data, and
-       memory must be current when no dirty copy exists
+       every snoop answer from a cache and every write-back must carry
+       current data; the home takes the data of every SnpRespData as the
+       line's value, and memory must be current when no dirty copy exists
+       and when the home grants from it
    * - all-or-nothing group visibility
      - while a group has written one of its lines and not unlocked, no other
        block holds that line or has a grant of it in flight; with every read
@@ -270,11 +303,14 @@ Properties
 Results
 ~~~~~~~
 
-The figures are from one run of the five message-model configurations with
-the commands of ``make model``, on the shared build host at a load average of
-13 to 18, which took 467 s in all including generation and compilation. With
-two checker threads the number of states explored before a counterexample and
-the length of its trace vary from run to run.
+The figures are from one run of the seven message-model configurations other
+than four ranks, with the commands of ``make model``, on the shared build host
+at a load average of 4 to 5, which took 233 s in all including generation and
+compilation. The time is the checker's search time. With two checker threads
+the number of states explored before a counterexample and the length of its
+trace vary from run to run. The snoop of a block recorded as I added 91,688
+states to the dirty-start configuration, which had 2,337,899 states (112 s)
+without it.
 
 .. list-table::
    :header-rows: 1
@@ -287,28 +323,38 @@ the length of its trace vary from run to run.
    * - main
      - none
      - 460,877
-     - 58 s
+     - 19 s
      - no error
    * - race
      - none
      - 60,299
-     - 5 s
+     - 2 s
      - no error
    * - dirty start
      - none
-     - 2,337,899
-     - 204 s
+     - 2,429,587
+     - 99 s
      - no error
    * - dirty start, old fill rule
      - ``FILL_WAITS_FOR_BUFFER: true``
-     - 305,363
-     - 22 s
-     - deadlock after 16 steps (test case P3)
+     - 378,215
+     - 14 s
+     - deadlock after 21 steps (test case P3)
+   * - taken buffer
+     - none
+     - 64,382
+     - 2 s
+     - no error
+   * - taken buffer, old buffer rule
+     - ``BUFFER_ANSWERS_EVERY_SNOOP: true``
+     - 29,777
+     - under 1 s
+     - "memory stale with no dirty copy" after 34 steps (test case P6)
    * - wrong cap
      - ``CAP_COUNTS_FILTER_WAYS: true``
-     - 42,684
-     - 2 s
-     - deadlock after 18 steps (test case P1)
+     - 32,046
+     - 1 s
+     - deadlock after 25 steps (test case P1)
 
 The four-rank configuration was run three times under the default memory
 limit of 8 GB. The first run was ``make model-ranks`` at a load average of 15
@@ -345,12 +391,17 @@ configuration in about 28 minutes.
      - not measured
      - no error
 
+These runs were made before the snoop of a block recorded as I was added, and
+they were not repeated. No block writes back in the four-rank configuration,
+so that snoop is never enabled there, as in the main and race configurations,
+whose state counts it left unchanged.
+
 Further runs were made by hand and are not part of ``make model``. With two
 blocks, the four-rank configuration passed with 147,482 states in 13 s. With
-the group's lines locked in the order in which they were chosen rather than
-in rank order (and the rank assertion removed), the same two-block run
-stopped with a deadlock after 212,504 states and 22 steps. One block locked
-line 0 and the other line 3, and each parked the other's ReadUnique. The race
+the group's lines locked in the order in which they were chosen rather than in
+rank order (and the rank assertion removed), the same two-block run stopped
+with a deadlock after 212,504 states and 22 steps. One block locked line 0 and
+the other line 3, and each parked the other's ReadUnique. The race
 configuration with two operations per block found the Upgrade race of test
 case P4 in 25 steps after 1,406,374 states and 80 s, with the home answering
 an Upgrade with data whenever the block was not recorded in S and the block
@@ -358,8 +409,10 @@ expecting the pinned way to hold the line in S. With rules 5 and 6 below it
 reached more than 16 million states in 500 s without an error and did not
 finish. With four lines (addresses 0, 2, 1 and 4) and two filter ways, the
 main configuration passed with 2,358,398 states in 192 s at a load average of
-12 to 14, and the same configuration with dirty evictions and the race
-allowed passed with 6,690,219 states in 677 s.
+12 to 14, and the same configuration with dirty evictions and the race allowed
+passed with 6,690,219 states in 677 s. With three blocks, the taken-buffer
+configuration passed with 3,108,368 states in 128 s at a load average of 3 to
+4.
 
 Pipeline model
 --------------
@@ -678,6 +731,14 @@ specification or the microarchitecture are marked new.
    deadlock of rule 1, so the testbench home must not do it.
 #. New: a snoop invalidation clears only the state flops, never the tag RAM.
    The tag compare in M1 is qualified by the valid state read in M1.
+#. New: once a snoop has taken the data of a write-back buffer, the block
+   holds nothing of the line, and the home may give the line to another
+   block, which may write it. A later snoop before the go-ahead, which the
+   L2 side can send although it records the block as I, is answered SnpResp
+   I without data, as for a line not present. Answering it from the buffer
+   again hands the home data older than the other block's write, and a home
+   that takes every SnpRespData as the line's value loses that write (test
+   case P6).
 #. A fill takes two issue slots. Without the empty slot a snoop entering M0 in
    the cycle after a fill compares a tag that the fill has already replaced
    (test case M1).
@@ -761,11 +822,27 @@ start from the same line, and a filter set never holds two entries, so no
 passing configuration of ``make model`` checks the choice of the entry that a
 back-invalidation takes. It is checked with three blocks only by the hand runs
 at four lines and two filter ways (see the results). Write-back races are
-checked only with two blocks (dirty start), so a three-block cycle through
-write-back buffers would be missed. The race and dirty-start configurations
-use two blocks, so they show no three-block cycle either. A group together
-with a load miss on one block is checked only by the hand run that did not
-finish (see the results), which is the largest gap the cuts leave.
+checked only with two blocks (dirty start and taken buffer), so a three-block
+cycle through write-back buffers would be missed. The taken buffer was checked
+with three blocks only by the hand run in the results. The race and
+dirty-start configurations use two blocks, so they show no three-block cycle
+either. A group together with a load miss on one block is checked only by the
+hand run that did not finish (see the results), which is the largest gap the
+cuts leave.
+
+The home snoops a block that it records as I only while that block has a
+write-back of the line waiting for its go-ahead. The taken-buffer
+configuration gives each block one operation, so the block that took the
+buffer's data never writes the line back and asks for it again before the
+go-ahead. With load misses as well as the four dirty lines, groups and two
+operations per block, a run with every switch at its default stopped on "fill
+data stale" after 32,226 states, in a case without a snoop to a buffer. A
+block sent ReadShared for line 0, which it held in M from the start (rule 7),
+and its own ordered fill then evicted line 0 into the reserved buffer. The
+home answered the ReadShared from stale memory, because it records the block
+as the owner, and the fill returned that data to the load without allocating.
+That case was not pursued in the model, and no configuration of ``make model``
+reaches it.
 
 The four-rank configuration keeps the cuts of the main configuration. Each
 block runs one operation, loads only address 0 and never evicts a dirty line,
@@ -890,6 +967,20 @@ named there are what would catch it.
      - A keeps its M copy, the load returns the group's value, no second
        copy of X appears, and X's later write-back carries the group's data.
      - ``fill_line_present``
+   * - P6
+     - model
+     - Block A holds X in M and evicts it, and the home holds the go-ahead.
+       Block B's ReadUniquePrefetch or ReadUnique of X snoops A, which
+       answers SnpRespData I from the buffer. B then writes X in a group
+       and unlocks. Before A's go-ahead the home snoops X at B and also at
+       A, which it records as I (for example to back-invalidate X for a
+       request to another line of X's filter set).
+     - B answers SnpRespData I with the group's data, A answers SnpResp I
+       without data, and A's write-back of X arrives cancelled. Other blocks
+       then read B's value of X. Under the old rule A answers SnpRespData I
+       with the data it gave away, the home takes it after B's, and B's
+       write is lost.
+     - ``snoop_after_take``
    * - M1
      - model
      - One block, one set. A load miss to line A is granted; its fill

@@ -8,7 +8,7 @@ const
   LOAD_LINES: 1;
   GROUPS: true;
   EVICTIONS: false;
-  DIRTY_START: false;
+  DIRTY_LINES: 0;
 
   -- configuration switches
   CAP_COUNTS_FILTER_WAYS: false;
@@ -16,6 +16,7 @@ const
   FILL_WAITS_FOR_BUFFER: false;
   LOCK_WAITS_FOR_LINE: true;
   CROSSED_ADDRESSES: false;
+  BUFFER_ANSWERS_EVERY_SNOOP: false;
 
 type
   core_t: scalarset(CORES);
@@ -56,7 +57,7 @@ type
   buffer_rec: record
     state: buffer_state_t;
     line: line_t;
-    cancelled: boolean;
+    taken: boolean;
     current: boolean;
   end;
 
@@ -254,6 +255,16 @@ begin
   end;
 end;
 
+function snoop_for(txn: txn_t): snoop_t;
+begin
+  switch txn
+    case TX_READ_SHARED: return SN_SHARED;
+    case TX_PREFETCH: return SN_PREFETCH;
+  else
+    return SN_UNIQUE;
+  end;
+end;
+
 procedure send_snoop(d: core_t; line: line_t; kind: snoop_t);
 begin
   if cores[d].snoop[line] != SN_NONE then
@@ -373,7 +384,7 @@ begin
     assert cores[c].buffers[b].state = WB_IDLE "victim buffer busy";
     cores[c].buffers[b].state := WB_SENT;
     cores[c].buffers[b].line := cores[c].ways[w].tag;
-    cores[c].buffers[b].cancelled := false;
+    cores[c].buffers[b].taken := false;
     cores[c].buffers[b].current := cores[c].ways[w].current;
   end;
   clear_way(c, w);
@@ -437,10 +448,8 @@ begin
 end;
 
 startstate
-var n: 0..CORES;
-    line: line_t;
+var line: 0..CORES*WAYS;
 begin
-  n := 0;
   for c: core_t do
     for w: way_t do
       undefine cores[c].ways[w];
@@ -462,7 +471,7 @@ begin
     end;
   end;
 
-  -- the dirty start: two blocks each hold two lines in M, as earlier groups leave them
+  -- dirty start: the first lines are held in M, two to a block, as earlier groups leave them
   for l: line_t do
     undefine home[l];
     for d: core_t do
@@ -472,20 +481,18 @@ begin
     home[l].entry := false;
     home[l].memory_current := true;
   end;
-  if DIRTY_START then
-    for c: core_t do
-      if n < 2 then
-        for w: way_t do
-          line := 2 * n + w;
-          cores[c].ways[w].tag := line;
-          cores[c].ways[w].state := ST_M;
-          cores[c].ways[w].current := true;
-          home[line].presence[c] := PR_OWNER;
-          home[line].entry := true;
-          home[line].memory_current := false;
-        end;
+  line := 0;
+  for c: core_t do
+    for w: way_t do
+      if line < DIRTY_LINES then
+        cores[c].ways[w].tag := line;
+        cores[c].ways[w].state := ST_M;
+        cores[c].ways[w].current := true;
+        home[line].presence[c] := PR_OWNER;
+        home[line].entry := true;
+        home[line].memory_current := false;
+        line := line + 1;
       end;
-      n := n + 1;
     end;
   end;
   for l: line_t do
@@ -825,7 +832,7 @@ ruleset c: core_t do
       if home[line].state != HS_WB_DATA | home[line].requester != c | home[line].buffer != b then
         error "write-back data without a go-ahead";
       end;
-      if !cores[c].buffers[b].cancelled then
+      if !cores[c].buffers[b].taken then
         assert cores[c].buffers[b].current "write-back of stale data";
         assert home[line].presence[c] = PR_OWNER "write-back from a core that does not own the line";
         home[line].memory_current := true;
@@ -868,14 +875,14 @@ ruleset c: core_t do
       end;
 
       -- line waiting in a write-back buffer
+      -- once a snoop has taken the buffer's data, the block answers as for a line not present
       if !done then
         for b: buffer_t do
           if cores[c].buffers[b].state = WB_SENT & cores[c].buffers[b].line = l
-             & !cores[c].buffers[b].cancelled then
-            assert cores[c].buffers[b].current "snoop data stale";
-            home[l].memory_current := true;
+             & (!cores[c].buffers[b].taken | BUFFER_ANSWERS_EVERY_SNOOP) then
+            home[l].memory_current := cores[c].buffers[b].current;
             home[l].presence[c] := PR_NONE;
-            cores[c].buffers[b].cancelled := true;
+            cores[c].buffers[b].taken := true;
             done := true;
           end;
         end;
@@ -955,33 +962,32 @@ ruleset c: core_t do
       switch kind
         case RQ_READ_SHARED:
           home[l].txn := TX_READ_SHARED;
-          for d: core_t do
-            if d != c & home[l].presence[d] = PR_OWNER then
-              send_snoop(d, l, SN_SHARED);
-            end;
-          end;
         case RQ_READ_UNIQUE:
           home[l].txn := TX_READ_UNIQUE;
-          for d: core_t do
-            if d != c & home[l].presence[d] != PR_NONE then
-              send_snoop(d, l, SN_UNIQUE);
-            end;
-          end;
         case RQ_UPGRADE:
           home[l].txn := TX_UPGRADE;
-          for d: core_t do
-            if d != c & home[l].presence[d] != PR_NONE then
-              send_snoop(d, l, SN_UNIQUE);
-            end;
-          end;
         case RQ_PREFETCH:
           home[l].txn := TX_PREFETCH;
-          for d: core_t do
-            if d != c & home[l].presence[d] != PR_NONE then
-              send_snoop(d, l, SN_PREFETCH);
-            end;
-          end;
       end;
+      for d: core_t do
+        if d != c & (home[l].presence[d] = PR_OWNER
+                     | (home[l].presence[d] = PR_SHARED & kind != RQ_READ_SHARED)) then
+          send_snoop(d, l, snoop_for(home[l].txn));
+        end;
+      end;
+    end;
+
+    -- the filter records the block as I, but its write-back of the line still
+    -- waits for the go-ahead
+    rule "home snoops a block that it records as I"
+      home[l].state = HS_SNOOP & home[l].presence[c] = PR_NONE & !home[l].pending[c]
+      & (home[l].txn = TX_BACK_INVALIDATE | home[l].requester != c)
+      & exists b: buffer_t do
+          cores[c].buffers[b].state = WB_SENT & cores[c].buffers[b].line = l
+        end
+    ==>
+    begin
+      send_snoop(c, l, snoop_for(home[l].txn));
     end;
 
     ruleset b: buffer_t do
@@ -1081,7 +1087,7 @@ begin
         "locked line not owned";
     end;
     for b: buffer_t do
-      if cores[c].buffers[b].state != WB_IDLE & !cores[c].buffers[b].cancelled then
+      if cores[c].buffers[b].state != WB_IDLE & !cores[c].buffers[b].taken then
         dirty[cores[c].buffers[b].line] := true;
         holders[cores[c].buffers[b].line] := holders[cores[c].buffers[b].line] + 1;
         owners[cores[c].buffers[b].line] := owners[cores[c].buffers[b].line] + 1;
