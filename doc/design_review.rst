@@ -428,4 +428,6 @@ whose covering test is a known failure says so.
        answered SnpResp I and take nothing. The buffers report the taken
        flag to the maintenance pipeline.
      - top-level ``snoop_after_take``, which fails without the fix, and the
-       mshr checker assertion ``a_take_once``
+       mshr checker assertion ``a_take_once``; model run ``protocol_taken``
+       passes, and ``protocol_taken_old`` finds the lost write with the old
+       rule

@@ -584,7 +584,15 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   reconfiguration, narrow mode or group of more than two lines and checks
   write-back races with two blocks only, and the pipeline model has one MSHR
   of each kind and one change a run, so back-to-back changes are not
-  checked.
+  checked. The message model checks a second snoop to a write-back buffer
+  whose data a snoop took with two blocks, three lines and one operation per
+  block. With load misses, four dirty lines, groups and two operations per
+  block, a hand run stopped on stale fill data after 32,226 states, because
+  the model lets a block send ReadShared for a line that it holds in M. The
+  design is held to having no request for data open on a dirty line by the
+  proof of one transaction per line and an assertion on every top-level
+  test, so the model's rule is looser than the block. The rule was not
+  tightened and that configuration is not part of `make model`.
 - Coverage was last measured in detail on the RTL before the L1 error path
   and the snoop acceptance rule, without the snoop stall tests. `make
   coverage` passed in the `.ci/run` on the present RTL, but its figures were
