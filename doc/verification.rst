@@ -1975,7 +1975,7 @@ Stress tests). They have since been listed in
 ``make test`` then ran with every test of both builds, the seven snoop stall
 tests, the specification tests and the kept sweep seeds among them, in the
 ``.ci/run`` of a clean clone of the present RTL that the README describes. It
-passed, with eight known failures on the large build and five on the small
+passed, with ten known failures on the large build and seven on the small
 one, and the snoop answer figures over every top-level test of that run are
 below.
 
@@ -1986,8 +1986,8 @@ below.
      - large
      - small
    * - snoops measured of those accepted
-     - 1,058,643 of 1,078,682
-     - 929,860 of 945,935
+     - 1,078,615 of 1,099,450
+     - 942,922 of 959,377
    * - largest answer time, cycles (limit 12)
      - 12
      - 12

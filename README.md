@@ -177,7 +177,7 @@ requirements of the block.
 | the same, offered one at a time during a way walk (`snoop_offer_walk`) | at most 12 | 9 | 9 |
 | largest answer time of a snoop to an unlocked line counted from its acceptance, cycles, over every top-level test, outbound channels ready or not | at most 12 from the offer | 12 | 12 |
 | the same, among snoops whose outbound channels stayed ready | at most 12 from the offer | 12 | 11 |
-| snoops measured of those accepted, over every top-level test | none | 1,058,643 of 1,078,682 | 929,860 of 945,935 |
+| snoops measured of those accepted, over every top-level test | none | 1,078,615 of 1,099,450 | 942,922 of 959,377 |
 
 The seed sweep of the verification chapter ran the random and stress tests
 of the binaries that `make test` builds on 5 to 31 other seeds each (`hsb_tb
