@@ -1065,3 +1065,8 @@ void Home::release_writebacks(uint64_t cycle) {
     pending_lines.insert(txn.line);
   }
 }
+
+bool Home::line_idle(uint64_t line) {
+  const LineDir& entry = dir[line];
+  return entry.active < 0 && entry.waiting.empty();
+}

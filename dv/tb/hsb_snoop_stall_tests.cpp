@@ -382,11 +382,6 @@ struct WritebackRun {
   std::string slow_acceptance;
 };
 
-bool line_idle(Harness& h, uint64_t line) {
-  const LineDir& entry = h.home.dir[line];
-  return entry.active < 0 && entry.waiting.empty();
-}
-
 // the part of a way disable of core 0 in which a cycle lies: 0 walk (write to the STATUS read that shows
 // WALKED), 1 the rest of the change, 2 none
 int change_part(const Harness& h, uint64_t cycle) {
@@ -465,7 +460,7 @@ TestConfig writeback_walk(const std::string& name, uint64_t seed, bool offer_str
       for (size_t tries = 0; tries < idle.size(); ++tries) {
         uint64_t line = idle[run->next_idle];
         run->next_idle = (run->next_idle + 1) % idle.size();
-        if (!line_idle(h, line)) continue;
+        if (!h.home.line_idle(line)) continue;
         h.home.start_evict(line, 0, 1u, cycle);
         break;
       }
@@ -615,7 +610,7 @@ void park_step(Harness& h, ParkRun& run, uint64_t cycle) {
       enter(run, ParkStage::EvictWait, cycle);
       break;
     case ParkStage::EvictWait:
-      if (!line_idle(h, run.last()) || !line_idle(h, kNextLine)) break;
+      if (!h.home.line_idle(run.last()) || !h.home.line_idle(kNextLine)) break;
       for (uint64_t line : run.group) core.inject.push_back(store((line << 6) + 8 * word, 3, line + word));
       core.inject.push_back(fence());
       core.inject.push_back(store((kNextLine << 6) + 8 * word, 3, kNextLine + word));

@@ -95,8 +95,6 @@ void use_background(Harness& h, uint32_t cores, const std::vector<uint64_t>& sha
   }
 }
 
-bool core_quiet(const Harness& h, int core) { return h.cores[core].idle() && h.cores[core].inject.empty(); }
-
 bool block_txn_on(const Harness& h, int core, uint64_t line, int* id = nullptr) {
   for (auto& entry : h.home.ports[core].txns)
     if (entry.second.line == line) {
@@ -104,11 +102,6 @@ bool block_txn_on(const Harness& h, int core, uint64_t line, int* id = nullptr) 
       return true;
     }
   return false;
-}
-
-bool home_line_idle(Harness& h, uint64_t line) {
-  LineDir& entry = h.home.dir[line];
-  return entry.active < 0 && entry.waiting.empty();
 }
 
 // STATUS bit 3 read set, cleared by a write of 1, then read clear
@@ -223,7 +216,7 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
     case 1: {
       bool present = item.held == Held::Absent || h.home.ports[0].installed.count(item.line);
       if (item.held == Held::Evicted) present = seen_between(run->notices[item.line], run->stage_cycle, h.cycle);
-      if (!core_quiet(h, 0) || block_txn_on(h, 0, item.line) || !present || h.cycle < run->stage_cycle + 20) return;
+      if (!h.cores[0].quiet() || block_txn_on(h, 0, item.line) || !present || h.cycle < run->stage_cycle + 20) return;
       run->answered = false;
       h.home.start_evict(item.line, item.opcode, 1u, h.cycle);
       run->stage = 2;
@@ -246,14 +239,14 @@ void outcome_step(Harness& h, OutcomeRunPtr run) {
     }
 
     case 3:
-      if (h.cycle < run->stage_cycle + 40 || !home_line_idle(h, item.line)) return;
+      if (h.cycle < run->stage_cycle + 40 || !h.home.line_idle(item.line)) return;
       h.cores[0].inject.push_back(load(address));
       run->stage = 4;
       run->stage_cycle = h.cycle;
       return;
 
     default: {
-      if (!core_quiet(h, 0) || block_txn_on(h, 0, item.line) || h.cycle < run->stage_cycle + 20) return;
+      if (!h.cores[0].quiet() || block_txn_on(h, 0, item.line) || h.cycle < run->stage_cycle + 20) return;
       const std::vector<uint64_t>& notices = run->notices[item.line];
       const std::vector<uint64_t>& requests = run->requests[item.line];
       bool keeps = item.opcode == kSnpShared && holds(item.held);
@@ -463,7 +456,7 @@ void error_step(Harness& h, ErrorRunPtr run) {
         if (item.opcode == kDataGrant)
           for (auto& entry : run->last_line)
             if (!port.txns.count(entry.first)) id = entry.first;
-        if (!core_quiet(h, 0) || port.txns.count(id)) return;
+        if (!h.cores[0].quiet() || port.txns.count(id)) return;
         inject_response(h, *run, item.opcode, id);
         run->stage = 2;
       } else {
@@ -535,7 +528,7 @@ void error_step(Harness& h, ErrorRunPtr run) {
       return;
 
     default:
-      if (!core_quiet(h, 0) || (run->line && block_txn_on(h, 0, run->line)) || h.cycle < run->stage_cycle + 20) return;
+      if (!h.cores[0].quiet() || (run->line && block_txn_on(h, 0, run->line)) || h.cycle < run->stage_cycle + 20) return;
       if (item.target == Target::ReadShared &&
           (core.counters.mret != run->mret_before + 1 || core.counters.replay[7] != run->retries_before)) {
         h.fail(text + "the load got " + std::to_string(core.counters.mret - run->mret_before) +
@@ -778,7 +771,7 @@ void park_step(Harness& h, ParkRunPtr run) {
       return;
 
     default:
-      if (!run->answered || !core_quiet(h, 0)) return;
+      if (!run->answered || !h.cores[0].quiet()) return;
       if (run->response != 1 || run->state != (parking_opcode(run->round) == kSnpShared ? 1 : 0)) {
         h.fail(text + "parked " + snoop_name(parking_opcode(run->round)) + " answered with opcode " +
                std::to_string(run->response) + " state " + std::to_string(run->state) +
@@ -887,7 +880,7 @@ TestConfig snoop_accept_rate(const std::string& name, uint64_t seed) {
     for (size_t tries = 0; port.snp.size() < 6 && tries < run->lines.size(); ++tries) {
       uint64_t line = run->lines[run->next];
       run->next = (run->next + 1) % run->lines.size();
-      if (home_line_idle(h, line)) h.home.start_evict(line, static_cast<int>(h.rng.below(3)), 1u, cycle);
+      if (h.home.line_idle(line)) h.home.start_evict(line, static_cast<int>(h.rng.below(3)), 1u, cycle);
     }
 
     // the m_snp inputs are still those of the cycle just sampled
@@ -1318,7 +1311,7 @@ bool group_answered(Harness& h, const UnlockRun& run) {
   for (auto& entry : h.home.ports[0].snoops)
     if (std::find(run.group.begin(), run.group.end(), entry.second.line) != run.group.end()) return false;
   for (uint64_t line : run.group)
-    if (!home_line_idle(h, line)) return false;
+    if (!h.home.line_idle(line)) return false;
   return true;
 }
 
@@ -1334,7 +1327,7 @@ void offer_idle_snoop(Harness& h, UnlockRun& run, uint64_t cycle) {
   for (size_t tries = 0; tries < run.idle_lines.size(); ++tries) {
     uint64_t line = run.idle_lines[run.next_idle];
     run.next_idle = (run.next_idle + 1) % run.idle_lines.size();
-    if (!home_line_idle(h, line)) continue;
+    if (!h.home.line_idle(line)) continue;
     h.home.start_evict(line, kSnpShared, 1u, cycle);
     return;
   }
@@ -1414,7 +1407,7 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       return;
 
     case 6:
-      if (!core_quiet(h, 0) || !port.txns.empty()) return;
+      if (!h.cores[0].quiet() || !port.txns.empty()) return;
       run->prepared = true;
       run->stage = 0;
       run->stage_cycle = cycle;
@@ -1453,7 +1446,7 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
       bool last_accepted = false;
       for (auto& entry : port.snoops)
         if (entry.second.line == run->group.back() && entry.second.accepted) last_accepted = true;
-      if (!last_accepted && home_line_idle(h, run->group.back())) last_accepted = true;
+      if (!last_accepted && h.home.line_idle(run->group.back())) last_accepted = true;
       if (!last_accepted) return;
       run->last_accept = cycle;
       if (run->single_round()) {
@@ -1467,7 +1460,7 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
     }
 
     case 4:
-      if (!group_answered(h, *run) || !core_quiet(h, 0)) return;
+      if (!group_answered(h, *run) || !h.cores[0].quiet()) return;
       if (run->offer_test() && (!run->fence_done || (run->single_at && !run->single_sent))) return;
       run->streaming = false;
       run->stage = 5;
@@ -1672,7 +1665,7 @@ void pass_step(Harness& h, PassRun& run, uint64_t cycle) {
     for (size_t tries = 0; tries < run.idle_lines.size(); ++tries) {
       uint64_t line = run.idle_lines[run.next_idle];
       run.next_idle = (run.next_idle + 1) % run.idle_lines.size();
-      if (!home_line_idle(h, line)) continue;
+      if (!h.home.line_idle(line)) continue;
       h.home.start_evict(line, static_cast<int>(h.rng.below(3)), 1u, cycle);
       break;
     }
@@ -1887,7 +1880,7 @@ void buffer_step(Harness& h, BufferRunPtr run) {
       return;
 
     case 1:
-      if (!core_quiet(h, 0)) return;
+      if (!h.cores[0].quiet()) return;
       core.inject.push_back(load(run->lines.back() << 6));
       run->stage = 2;
       run->stage_cycle = h.cycle;
@@ -1911,7 +1904,7 @@ void buffer_step(Harness& h, BufferRunPtr run) {
       return;
 
     default:
-      if (!core_quiet(h, 0) || block_txn_on(h, 0, run->victim) || !home_line_idle(h, run->victim)) return;
+      if (!h.cores[0].quiet() || block_txn_on(h, 0, run->victim) || !h.home.line_idle(run->victim)) return;
       if (h.home.cancelled_writebacks != run->cancelled_before + 1) {
         h.fail(text + "the write-back of line " + hex(run->victim) + " was not cancelled");
         return;

@@ -69,13 +69,6 @@ struct TakeRun {
 
 using TakeRunPtr = std::shared_ptr<TakeRun>;
 
-bool core_quiet(const Harness& h, int core) { return h.cores[core].idle() && h.cores[core].inject.empty(); }
-
-bool home_line_idle(Harness& h, uint64_t line) {
-  LineDir& entry = h.home.dir[line];
-  return entry.active < 0 && entry.waiting.empty();
-}
-
 void next_stage(Harness& h, TakeRun& run, int stage) {
   run.stage = stage;
   run.stage_cycle = h.cycle;
@@ -116,7 +109,7 @@ void take_step(Harness& h, TakeRunPtr run) {
       return;
 
     case 1:
-      if (!core_quiet(h, 0)) return;
+      if (!h.cores[0].quiet()) return;
       owner.inject.push_back(load(run->lines.back() << 6));
       next_stage(h, *run, 2);
       return;
@@ -141,7 +134,7 @@ void take_step(Harness& h, TakeRunPtr run) {
 
     // the first snoop takes the buffer's data and the writer's store becomes visible
     case 4:
-      if (!run->first.seen || !core_quiet(h, kWriter) || !home_line_idle(h, run->victim)) return;
+      if (!run->first.seen || !h.cores[kWriter].quiet() || !h.home.line_idle(run->victim)) return;
       if ((first == First::BeforeLeaving) != (!run->writeback_accept || run->first.accept < run->writeback_accept)) {
         h.fail(text + "the first snoop to line " + hex(run->victim) + " was accepted " +
                (first == First::BeforeLeaving ? "after" : "before") + " the WriteBack");
@@ -164,7 +157,7 @@ void take_step(Harness& h, TakeRunPtr run) {
 
     // the home node takes the written line back, then snoops the first block, which it records as I
     case 5:
-      if (!run->take_back.seen || !home_line_idle(h, run->victim) || !run->writeback_accept) return;
+      if (!run->take_back.seen || !h.home.line_idle(run->victim) || !run->writeback_accept) return;
       if (run->take_back.opcode != 1) {
         h.fail(text + "the writer answered the take-back of line " + hex(run->victim) + " without data");
         return;
@@ -174,7 +167,7 @@ void take_step(Harness& h, TakeRunPtr run) {
       return;
 
     case 6:
-      if (!run->second.seen || !home_line_idle(h, run->victim)) return;
+      if (!run->second.seen || !h.home.line_idle(run->victim)) return;
       if (run->go_ahead) {
         h.fail(text + "the go-ahead of line " + hex(run->victim) + " left before the second snoop was answered");
         return;
@@ -194,7 +187,7 @@ void take_step(Harness& h, TakeRunPtr run) {
       bool open = false;
       for (auto& entry : port.txns)
         if (entry.second.line == run->victim) open = true;
-      if (open || !home_line_idle(h, run->victim) || !core_quiet(h, 0)) return;
+      if (open || !h.home.line_idle(run->victim) || !h.cores[0].quiet()) return;
       if (h.home.cancelled_writebacks != run->cancelled_before + 1) {
         h.fail(text + "the write-back of line " + hex(run->victim) + " was not cancelled");
         return;

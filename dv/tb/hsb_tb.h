@@ -186,6 +186,8 @@ class Core {
   void sample(uint64_t cycle);
   void drive(uint64_t cycle);
   bool idle() const;
+  // idle with nothing left to inject
+  bool quiet() const { return idle() && inject.empty(); }
   std::string describe() const;
 
  private:
@@ -424,6 +426,8 @@ class Home {
   void block_reset(int core, uint64_t cycle);
   void home_reset(uint64_t cycle);
   int start_evict(uint64_t line, int opcode, uint32_t targets, uint64_t cycle, bool back_invalidation = false);
+  // no transaction active or waiting on the line
+  bool line_idle(uint64_t line);
   void collect_all(uint64_t cycle);
   bool collect_more(uint64_t cycle);
   bool quiet() const;
