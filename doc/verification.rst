@@ -2569,8 +2569,8 @@ kept.
 
 ``hsb_top`` has no procedural code and so no points. The points that no test
 reached are these, at their lines in the RTL of that run. The lines of
-``hsb_l1_pipe.v``, ``hsb_mshr_obq.v`` and ``hsb_snp.v`` have moved since
-to lines 361, 177 and 178, and 269.
+``hsb_l1_pipe.v``, ``hsb_mshr_obq.v``, ``hsb_snp.v`` and ``hsb_mshr_wb.v``
+have moved since to lines 361, 177 and 178, 269, and 265.
 
 .. list-table::
    :header-rows: 1
