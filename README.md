@@ -216,7 +216,9 @@ its end. The stall tests `stall_*`, `snoop_all_dirty*`,
 `snoop_behind_writeback` and `park_full_unlock` hold the outbound channels
 low for stretches of up to 200 cycles, fill `m_wdat` with write-back data or
 unlock a full parking buffer under dirty snoops, and answered within 12 cycles
-on both builds.
+of acceptance on both builds. The `snoop_offer_*` tests time snoops to
+unlocked lines from their offer at the port to their answer, with the same
+cycles left out.
 
 ### Mutants
 
@@ -235,8 +237,7 @@ hsb_fwd.
 | waived, equivalent at the ports (M12, M28) | 2 |
 | survived | 0 |
 
-In that run the rows took 520 s after the unchanged tree was built (107 s),
-while a layout run shared the machine.
+In that run the rows took 376 s.
 
 ### Synthesis
 
@@ -532,14 +533,14 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   are older than the tools used here (Verilator 5.032 against 5.052, Yosys
   0.52 against 0.69 with the slang front end built in). A clean machine
   needs them on the path first.
-- `.ci/run` passed on a clean clone with no HOME in 26.3 minutes (1,575 s)
-  on an eight-processor machine that a layout run shared (the 14 proofs
-  took about 3 minutes and `make mutants` about 10), on the tree before the
-  last documentation changes: units 31 and 14 cases on each build,
-  top-level 110 passed and 8 known on the large build, 113 and 5 on the
-  small one, coverage with no miss (lines 887 of 889, branches 763 of 770),
-  14 proofs, and 30 mutant rows (26 killed, 2 proved, 2 waived). It has not
-  been timed on fewer processors.
+- `.ci/run` passed on a clean clone with no HOME in 19.8 minutes (1,187 s)
+  on an eight-processor machine (the 14 proofs took about 3 minutes and
+  `make mutants` about 6), on the tree before the last documentation
+  change: units 31 and 14 cases on each build, top-level 112 passed and 10
+  known on the large build, 115 and 7 on the small one, coverage with no
+  miss (lines 887 of 889, branches 763 of 770), 14 proofs, and 30 mutant
+  rows (26 killed, 2 proved, 2 waived). It has not been timed on fewer
+  processors.
 - M11 is proved with eqy only at reduced `hsb_sb` sizes, and M12 and M28 are
   waived (see the mutant notes).
 - A copy into lines that no block holds drains well below the owned-line
