@@ -35,13 +35,14 @@ rollback or a central arbiter.
 - Group sequencer: ownership probes and ReadUniquePrefetch for every line
   that is not held in E or M of the head group, and of the item right after
   it when that item is a sealed group (a group behind a fence gets no
-  prefetch until it is the head), overlapped with the current group's locks and bulk write, lock phase started
-  only with the parking buffer empty, locks in strictly ascending rank, squash
-  and ordered ReadUnique or Upgrade on the reserved MSHR after a failed lock,
-  each lock waiting only for the prefetch of its own line, merge of old data
-  only from the operation that sets the lock, bulk write of
-  up to four lines a cycle, all locks cleared in one cycle. AMOs (swap, add,
-  and, or, xor, min, max, minu, maxu, 32 and 64 bits) run as one-line groups.
+  prefetch until it is the head), overlapped with the current group's locks
+  and bulk write, lock phase started only with the parking buffer empty,
+  locks in strictly ascending rank, squash and ordered ReadUnique or Upgrade
+  on the reserved MSHR after a failed lock, each lock waiting only for the
+  prefetch of its own line, merge of old data only from the operation that
+  sets the lock, bulk write of up to four lines a cycle, all locks cleared in
+  one cycle. AMOs (swap, add, and, or, xor, min, max, minu, maxu, 32 and 64
+  bits) run as one-line groups.
 - L1 of 64 KB, 8 ways, with one tag copy per load port and one for the
   maintenance pipeline, eight data banks behind the RAM wrapper, state, lock
   and pin bits in flops, pseudo-LRU replacement that skips locked, pinned and
@@ -175,8 +176,8 @@ requirements of the block.
 | cycles from the offer of a snoop to an unlocked line to its answer, offered from the unlock of a full parking buffer, no write-back in flight (`snoop_offer_unlock`) | at most 12 | 35 (missed, see known issues) | 19 (missed) |
 | the same, a write-back in flight at the unlock (`snoop_offer_unlock_wb`) | at most 12 | 56 (missed) | 32 (missed) |
 | the same, offered one at a time during a way walk (`snoop_offer_walk`) | at most 12 | 9 | 9 |
-| largest answer time of a snoop to an unlocked line counted from its acceptance, cycles, over every top-level test, outbound channels ready or not | at most 12 from the offer | 12 | 12 |
-| the same, among snoops whose outbound channels stayed ready | at most 12 from the offer | 12 | 11 |
+| largest answer time of a snoop to an unlocked line counted from its acceptance, as the interface specification defines it, cycles, over every top-level test, outbound channels ready or not | none (the 12 cycles of the requirement are missed from the offer, above) | 12 | 12 |
+| the same, among snoops whose outbound channels stayed ready | none | 12 | 11 |
 | snoops measured of those accepted, over every top-level test | none | 1,078,615 of 1,099,450 | 942,922 of 959,377 |
 
 The seed sweep of the verification chapter ran the random and stress tests
