@@ -442,6 +442,14 @@ listed, one per line, in `dv/tests/cases/known_failures.txt`.
   would need an acceptance rule that keeps room for the replays and the
   write-back beats at all times, which lowers the rate at which every snoop
   is accepted.
+- The offer tests place their single snoops around the group's fence
+  completion, because the unlock is not seen at the ports, and no earlier
+  than 4 cycles (large build) and 2 (small) before it, so no snoop is
+  offered in the unlock cycle itself. `snoop_offer_walk` has no parked
+  snoops, so a walk together with replays after an unlock is not timed from
+  the offer. `snoop_after_take` holds the WriteBack at the home node for the
+  whole case and meets the 40-cycle go-ahead bound with 4 cycles to spare,
+  and its first snoop is never a SnpUniquePrefetch.
 - Two seeds of the sweep fail a cover demand of the test, not a design
   check, on the small build, and are known failures of the testbench: in
   `stress_reset_2` on seed 1016 a reset abandons the only way enable, so no
