@@ -94,3 +94,14 @@ std::string OfferFigures::text() const {
          " snoops (slowest offered at cycle " + std::to_string(slowest.offer) + ", accepted " +
          std::to_string(slowest.accept) + ", answered " + std::to_string(slowest.answer) + ")";
 }
+
+bool snoop_idle_line(Harness& h, const std::vector<uint64_t>& lines, size_t& next, uint64_t cycle) {
+  for (size_t tries = 0; tries < lines.size(); ++tries) {
+    uint64_t line = lines[next];
+    next = (next + 1) % lines.size();
+    if (!h.home.line_idle(line)) continue;
+    h.home.start_evict(line, 0, 1u, cycle);
+    return true;
+  }
+  return false;
+}

@@ -43,7 +43,6 @@ void add_private(Harness& h, int core, const std::vector<uint64_t>& lines) {
   for (uint64_t line : lines) h.checker.private_owner[line] = core;
 }
 
-uint64_t fences_done(const Core& core) { return core.counters.fences - core.fences_waiting.size(); }
 
 bool core_idle(const Core& core) {
   return core.rob.empty() && core.fences_waiting.empty() && !core.pending && core.inject.empty();
@@ -273,7 +272,7 @@ void dirty_snoops(Harness& h, std::shared_ptr<DirtyRun> run) {
     Core& core = h.cores[c];
 
     // batches whose fence is done
-    while (!r.open[c].empty() && r.open[c].front().first <= fences_done(core)) {
+    while (!r.open[c].empty() && r.open[c].front().first <= core.fences_done()) {
       for (uint64_t line : r.open[c].front().second) {
         auto answer = r.answered.find(line);
         bool quiet = answer == r.answered.end() || answer->second < r.stored[line];
@@ -373,7 +372,7 @@ struct WritebackRun {
   // offer stream
   bool offer_stream = false;
   SnoopOffers offers;
-  std::set<uint64_t> idle;
+  std::vector<uint64_t> idle;
   size_t next_idle = 0;
   OfferFigures walk;
   OfferFigures change_rest;
@@ -399,7 +398,7 @@ TestConfig writeback_walk(const std::string& name, uint64_t seed, bool offer_str
   run->offer_stream = offer_stream;
   const int region_lines = kL1Sets * kL1Ways * 3 / 2;
   for (int i = 0; i < region_lines; ++i) run->region.push_back(kOwnBase + static_cast<uint64_t>(i));
-  for (int i = 0; i < kOfferIdleLines; ++i) run->idle.insert(kOfferIdleBase + static_cast<uint64_t>(i));
+  for (int i = 0; i < kOfferIdleLines; ++i) run->idle.push_back(kOfferIdleBase + static_cast<uint64_t>(i));
   auto start = [run](Harness& h) { return run->filled >= run->region.size() && h.cores[0].rob.size() < 8; };
   TestConfig config = way_disable_procedure(name, seed, 0, kWalkedWay, start, 1500);
 
@@ -432,7 +431,7 @@ TestConfig writeback_walk(const std::string& name, uint64_t seed, bool offer_str
       if (core == 0 && opcode == kWriteBack && clock && clock->disables) run->writebacks_in_change++;
     };
     run->offers.on_answer = [run, hp](const OfferedSnoop& snoop) {
-      if (!run->idle.count(snoop.line)) return;
+      if (std::find(run->idle.begin(), run->idle.end(), snoop.line) == run->idle.end()) return;
       run->every.add(snoop);
       int part = change_part(*hp, snoop.offer);
       (part == 0 ? run->walk : part == 1 ? run->change_rest : run->outside).add(snoop);
@@ -455,16 +454,8 @@ TestConfig writeback_walk(const std::string& name, uint64_t seed, bool offer_str
 
     // a snoop to an untouched line kept at the port of core 0
     Port& port = h.home.ports[0];
-    if (run->offer_stream && !h.stop_stimulus && port.snp.size() < 2) {
-      std::vector<uint64_t> idle(run->idle.begin(), run->idle.end());
-      for (size_t tries = 0; tries < idle.size(); ++tries) {
-        uint64_t line = idle[run->next_idle];
-        run->next_idle = (run->next_idle + 1) % idle.size();
-        if (!h.home.line_idle(line)) continue;
-        h.home.start_evict(line, 0, 1u, cycle);
-        break;
-      }
-    }
+    if (run->offer_stream && !h.stop_stimulus && port.snp.size() < 2)
+      snoop_idle_line(h, run->idle, run->next_idle, cycle);
 
     Vhsb_top* top = h.tops[0];
     if (!top->m_wdat_valid || top->m_wdat_kind != 1) return;
@@ -638,12 +629,12 @@ void park_step(Harness& h, ParkRun& run, uint64_t cycle) {
       // dirty snoops start once the last line's snoop is in, so they cannot hold it at the port
       bool last_in = false;
       for (auto& entry : port.snoops) last_in = last_in || (entry.second.accepted && entry.second.line == run.last());
-      if (!run.flooding && (last_in || fences_done(core) >= run.group_fence)) {
+      if (!run.flooding && (last_in || core.fences_done() >= run.group_fence)) {
         home.storm_lines[0] = run.dirty;
         home.storm_lines[0].insert(home.storm_lines[0].end(), kLastLineWeight, run.last());
         run.flooding = true;
       }
-      if (fences_done(core) < run.group_fence) break;
+      if (core.fences_done() < run.group_fence) break;
       run.unlock_cycle = cycle;
       uint64_t parked = snoop_answer_figure.parked - run.parked_base;
       size_t outstanding = outstanding_on(h, run.group);

@@ -1315,22 +1315,10 @@ bool group_answered(Harness& h, const UnlockRun& run) {
   return true;
 }
 
-uint64_t fences_done(const Core& core) { return core.counters.fences - core.fences_waiting.size(); }
-
 bool writeback_open(const Port& port) {
   for (auto& entry : port.txns)
     if (entry.second.opcode == 4) return true;
   return false;
-}
-
-void offer_idle_snoop(Harness& h, UnlockRun& run, uint64_t cycle) {
-  for (size_t tries = 0; tries < run.idle_lines.size(); ++tries) {
-    uint64_t line = run.idle_lines[run.next_idle];
-    run.next_idle = (run.next_idle + 1) % run.idle_lines.size();
-    if (!h.home.line_idle(line)) continue;
-    h.home.start_evict(line, kSnpShared, 1u, cycle);
-    return;
-  }
 }
 
 void unlock_step(Harness& h, UnlockRunPtr run) {
@@ -1351,16 +1339,16 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
   }
 
   // from the unlock on, a snoop to a line that no block holds is kept at the port
-  if (run->streaming && port.snp.size() < 2) offer_idle_snoop(h, *run, cycle);
+  if (run->streaming && port.snp.size() < 2) snoop_idle_line(h, run->idle_lines, run->next_idle, cycle);
 
   // the group's fence done, and the single snoop, which the home offers in the cycle after it is sent
-  if (run->offer_test() && run->stage >= 3 && run->stage <= 4 && !run->fence_done && fences_done(core) > run->fence_base) {
+  if (run->offer_test() && run->stage >= 3 && run->stage <= 4 && !run->fence_done && core.fences_done() > run->fence_base) {
     run->fence_done = cycle;
     run->writeback_at_unlock = writeback_open(port);
   }
   if (run->single_at && !run->single_sent && cycle + 1 >= run->single_at) {
     run->single_sent = true;
-    offer_idle_snoop(h, *run, cycle);
+    snoop_idle_line(h, run->idle_lines, run->next_idle, cycle);
   }
 
   if (run->round >= run->total_rounds) return;
@@ -1394,7 +1382,7 @@ void unlock_step(Harness& h, UnlockRunPtr run) {
         core.inject.push_back(load(run->victim << 6));
       }
       core.inject.push_back(fence());
-      run->fence_base = fences_done(core);
+      run->fence_base = core.fences_done();
       run->fence_done = 0;
       run->last_accept = 0;
       run->single_at = 0;

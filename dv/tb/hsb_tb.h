@@ -188,6 +188,8 @@ class Core {
   bool idle() const;
   // idle with nothing left to inject
   bool quiet() const { return idle() && inject.empty(); }
+  // committed fences that have completed
+  uint64_t fences_done() const { return counters.fences - fences_waiting.size(); }
   std::string describe() const;
 
  private:
@@ -731,6 +733,9 @@ struct OfferedSnoop {
   uint64_t offer_time() const { return answer - offer - left_out_offer[opcode == 1]; }
   uint64_t accept_time() const { return answer - accept - left_out_accept[opcode == 1]; }
 };
+
+// a SnpShared to the next line of the list, round robin, that has no transaction at the home node
+bool snoop_idle_line(Harness& h, const std::vector<uint64_t>& lines, size_t& next, uint64_t cycle);
 
 class SnoopOffers {
  public:
